@@ -1,0 +1,806 @@
+Iguazu-FRB interface specification
+==================================
+
+Iguazu-FRB searches one formed beam for dispersed radio pulses. Spectra of
+8-bit channel powers arrive on an AXI4-Stream, are decimated, normalized to
+signed 4-bit samples and cleaned of RFI, and are written four at a time into
+per-channel circular delay lines. A bank of engines sums every trial DM over
+each batch of four samples, a boxcar filter scores five pulse widths, a noise
+estimate per width and DM group turns the scores into S/N, and a clusterer
+groups the detections, pulses ``o_trig`` once per cluster and emits one
+candidate record per cluster.
+
+This note specifies what is seen at the ports and registers of both shipped
+tops. The exact arithmetic of each stage, which a bit-exact model needs, is
+given in the unit notes: *Front end and normalization*, *RFI excision*,
+*Dedispersion*, *Boxcar and S/N* and *Clustering and trigger*.
+
+Builds
+------
+
+Every build is a parameter set of the same RTL. Channels per bank (16),
+samples per delay line (2,048), channel rounds (16), lanes (4) and boxcar
+widths (5) are fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``NCHAN``
+     - engines
+     - ``NDM_MAX``
+     - use
+   * - full
+     - 256
+     - 16
+     - 1,024
+     - product, synthesis and timing
+   * - layout
+     - 64
+     - 4
+     - 256
+     - place and route
+   * - test
+     - 32
+     - 2
+     - 64
+     - most simulation
+
+Everything runs on one clock, ``i_clk`` (96 MHz in the product), with one
+synchronous active-low reset, ``i_rst_n``. There is no clock crossing.
+
+Ports
+-----
+
+``igz_frb_stream`` (stream variant) and ``igz_frb_pkt`` (packet variant)
+differ only in the input stream. Both take the parameters ``NCHAN`` and
+``NDM_MAX``.
+
+.. list-table:: Common ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_awaddr``
+     - in, out, in
+     - 1, 1, 12
+     - AXI4-Lite write address (``i_axil_awprot`` is accepted and ignored)
+   * - ``i_axil_wvalid``, ``o_axil_wready``, ``i_axil_wdata``, ``i_axil_wstrb``
+     - in, out, in, in
+     - 1, 1, 32, 4
+     - AXI4-Lite write data
+   * - ``o_axil_bvalid``, ``i_axil_bready``, ``o_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - AXI4-Lite write response
+   * - ``i_axil_arvalid``, ``o_axil_arready``, ``i_axil_araddr``
+     - in, out, in
+     - 1, 1, 12
+     - AXI4-Lite read address (``i_axil_arprot`` is accepted and ignored)
+   * - ``o_axil_rvalid``, ``i_axil_rready``, ``o_axil_rdata``, ``o_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - AXI4-Lite read data
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, high while any enabled status bit is set
+   * - ``o_cand_tvalid``, ``i_cand_tready``, ``o_cand_tdata``, ``o_cand_tlast``
+     - out, in, out, out
+     - 1, 1, 64, 1
+     - candidate records, two beats each, ``tlast`` on the second
+   * - ``o_trig``
+     - out
+     - 1
+     - one-cycle pulse per cluster
+
+.. list-table:: Input ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_spec_tvalid``, ``o_spec_tready``
+     - in, out
+     - 1, 1
+     - stream variant: spectrum beats
+   * - ``i_spec_tdata``
+     - in
+     - 64
+     - eight channel powers, channel ``8k+i`` of beat ``k`` in bits ``8i+7:8i``
+   * - ``i_spec_tlast``
+     - in
+     - 1
+     - ends a spectrum
+   * - ``i_spec_tuser``
+     - in
+     - 48
+     - spectrum counter, read on the first beat of a spectrum only
+   * - ``i_frame_tvalid``, ``o_frame_tready``
+     - in, out
+     - 1, 1
+     - packet variant: Ethernet frame beats
+   * - ``i_frame_tdata``, ``i_frame_tkeep``
+     - in
+     - 64, 8
+     - frame bytes, first byte in bits 7:0, ``tkeep`` marks valid bytes on the last beat
+   * - ``i_frame_tlast``
+     - in
+     - 1
+     - ends a frame
+   * - ``i_frame_tuser``
+     - in
+     - 1
+     - MAC error, read on the last beat
+
+Every ``ready`` output is low while ``i_rst_n`` is low. Outputs ``o_cand_tvalid``,
+``o_axil_bvalid``, ``o_axil_rvalid``, ``o_irq`` and ``o_trig`` are low in reset.
+
+Stream input
+------------
+
+A spectrum is ``NCHAN/8`` beats long. Only complete spectra are used: the
+front end stores each spectrum whole before it passes it on, so a short or
+long spectrum never reaches the search.
+
+* A spectrum is short if ``tlast`` comes before beat ``NCHAN/8``. It is
+  dropped and counted (``FE_SHORT``).
+* A spectrum is long if beat ``NCHAN/8`` has no ``tlast``. The beats up to and
+  including the next ``tlast`` are discarded, and it is counted (``FE_LONG``).
+
+``o_spec_tready`` is low in reset and while both spectrum slots are full,
+which happens only while the search applies backpressure.
+
+Sequence rules
+~~~~~~~~~~~~~~
+
+The counter ``s`` of a complete spectrum is compared with the next expected
+counter ``N``. The first complete spectrum after reset sets ``N = s``. Counters
+are compared modulo 2^48.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+     - counter
+   * - ``s = N``
+     - accepted, ``N = s + 1``
+     - ``FE_SPECTRA``
+   * - ``N - 8 <= s < N``
+     - late or duplicate, dropped
+     - ``FE_LATE``
+   * - ``N < s <= N + GAP_FILL_MAX``
+     - fill spectra for ``N .. s-1`` are sent ahead of ``s``, which is accepted
+     - ``FE_GAP_FILL`` per fill, ``FE_SPECTRA``
+   * - any other ``s``
+     - resynchronization candidate, dropped (see below)
+     - ``FE_STRAY``
+
+A fill spectrum has zero powers and its fill flag set. It never updates a
+statistic, and a candidate whose best member lies in one carries ``FILL``.
+
+Resynchronization. A spectrum that falls under the last row starts a run
+with candidate numbering ``c = s``. A following complete spectrum whose
+counter is the run's next number (``c+1``, ``c+2``, ...) extends the run, and
+every other one clears it (a spectrum accepted by the normal rules, or a new
+jump, which starts a new run). When the run has been extended ``RESYNC_RUN``
+times, the spectrum that extended it last is accepted with the resynchronized
+mark, ``N`` continues from it, ``FE_RESYNC`` counts and ``IRQ_RESYNC`` is
+raised. Spectra of a run that has not yet resynchronized are dropped and
+counted as ``FE_STRAY``. With ``RESYNC_RUN = 1``, a lone stray counter
+costs one spectrum and never moves ``N``, and a source restart costs one
+spectrum. A resynchronization restarts the statistics of normalization and
+RFI excision and blanks the search as a plan change does.
+
+Watchdog
+~~~~~~~~
+
+The watchdog keeps the search moving through an outage. It is off while
+``FE_PERIOD`` is zero. Each expected spectrum ``N`` has a due time: the cycle
+after the last beat of the accepted spectrum ``N-1`` plus ``FE_PERIOD``, or,
+when ``N-1`` was itself a fill made by the watchdog, the due time of ``N-1``
+plus ``FE_PERIOD``. When spectrum ``N`` has not been completed and accepted by
+its due time plus ``FE_TIMEOUT``, a fill for ``N`` is sent at once, ``N``
+advances and ``FE_TIMEOUT_FILL`` counts. A spectrum ``N`` that has started but
+not ended by then is treated as missing, and it is dropped as late when it
+ends. Fills made by the watchdog therefore leave at the nominal rate once the
+first one has gone.
+
+The watchdog makes at most ``GAP_FILL_MAX`` fills in a row, unless the search
+still needs data to finish. It goes on making fills while the clusterer holds
+a cluster that has not yet fired, or while fewer than ``DECIM x (W + 8)``
+fills have been made since the last accepted spectrum, with ``DECIM`` and
+``W`` from the active plan. After that it waits, and the next arrival is
+handled by the sequence rules. With no plan active the watchdog stops after
+``GAP_FILL_MAX`` fills.
+
+Packet input
+------------
+
+The packet variant is specified here and is not yet built.
+
+Frames are Ethernet II with IPv4 and UDP and no VLAN tag. The UDP payload
+starts 42 bytes into the frame and holds a 16-byte header followed by one
+spectrum of ``NCHAN`` 8-bit powers in channel order.
+
+.. list-table:: UDP payload header (multi-byte fields big-endian)
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - value
+   * - 0-3
+     - magic
+     - ``0x49475A50``
+   * - 4
+     - version
+     - 1
+   * - 5
+     - beam id
+     - any, ignored
+   * - 6-7
+     - channel count
+     - ``NCHAN``
+   * - 8-15
+     - sequence number
+     - the low 48 bits are the spectrum counter
+
+A frame is dropped and counted under the first cause that applies, in this
+order: MAC error on the last beat (``PKT_MAC_ERR``), EtherType other than
+``0x0800`` (``PKT_ETHERTYPE``), IPv4 version other than 4 or IHL other than 5
+(``PKT_IP_HDR``), MF set or a nonzero fragment offset (``PKT_FRAGMENT``), bad
+header checksum (``PKT_IP_CSUM``), protocol other than 17 (``PKT_PROTO``),
+destination address other than ``FE_DST_IP`` or port other than
+``FE_DST_PORT`` (``PKT_DST``), UDP length other than IP total length less 20,
+or a frame shorter than the IP length says (``PKT_LENGTH``), wrong magic,
+version or channel count (``PKT_PAYLOAD``). Every frame counts in
+``PKT_FRAMES``. The UDP checksum is not checked. Bytes after the IP length
+(Ethernet padding) are ignored. ``o_frame_tready`` is high except in reset,
+because a MAC cannot be stalled.
+
+Reorder window. Valid payloads are held in 16 slots, and sequence numbers
+are compared with the next expected number ``E``. The first valid packet
+after reset sets ``E``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+   * - ``E - 8 <= s < E``, or ``s`` already held
+     - duplicate or late, dropped, ``FE_LATE``
+   * - ``E <= s < E + 8``
+     - held; whenever ``E`` is held it is sent on and ``E`` advances
+   * - ``E + 8 <= s <= E + 8 + GAP_FILL_MAX``
+     - the window slides so that ``s`` is its last entry; every number that
+       leaves the window unreceived is sent as a fill, in order
+   * - any other ``s``
+     - resynchronization candidate, dropped, ``FE_STRAY``
+   * - all slots full
+     - dropped, ``PKT_FULL``
+
+Resynchronization needs a run of ``RESYNC_RUN`` packets continuing the
+candidate's numbering, as for the stream input, and in addition no packet
+that falls inside the current window may arrive during the run. Stale packets
+below ``E - 8`` from a delayed burst therefore never move ``E`` while live
+traffic flows. On resynchronization the held spectra are sent in order, ``E``
+is set from the packet that completed the run, and the search is blanked.
+
+Hold timeout. Each number ``E`` has a deadline: the due time of ``E-1`` plus
+``FE_PERIOD``, where the due time of the first number is its arrival time,
+and a number sent on from the window is due no later than it was sent. When
+``E`` has not arrived by its due time plus ``FE_TIMEOUT``, it is sent as a
+fill and ``E`` advances, whether or not later numbers are held. Deadlines
+advance by one period per number, so two adjacent losses cost no more than
+one. The limits on fills in a row are those of the stream watchdog.
+
+``FE_TIMEOUT`` trades reorder depth against trigger latency. The trigger
+bound of ``W + 8`` decimated periods allows about ``3.2`` decimated periods
+of hold at ``DECIM = 1`` (enough for a packet displaced by two positions) and
+about ``1.4`` at ``DECIM = 8`` (enough for the whole window). Deeper reordering
+at low ``DECIM`` is handled as loss.
+
+Candidate output
+----------------
+
+Each record is two 64-bit beats on the candidate stream, with ``tlast`` on the
+second. ``tvalid`` stays high and ``tdata`` stable until ``tready``. Records
+leave in ascending order of the sample time of their best member, so their
+spectrum counters never go backward within one numbering of the source.
+
+.. list-table:: Record beat 0
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 47:0
+     - spectrum counter of the best member (storm record: of the first batch)
+   * - 57:48
+     - DM index of the best member
+   * - 60:58
+     - width code of the best member, width ``2^code`` samples
+   * - 63:61
+     - zero
+
+.. list-table:: Record beat 1
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - S/N of the best member, unsigned 8.8
+   * - 31:16
+     - cluster size in hits, saturating (storm record: length in batches)
+   * - 32
+     - ``STORM``: a storm record
+   * - 33
+     - ``TRUNCATED``: closed early by ``SPAN_MAX`` or a full table
+   * - 34
+     - ``OVERFLOW``: records were dropped before this one
+   * - 35
+     - ``FILL``: the best member's spectrum was a fill
+   * - 36
+     - plan epoch bit of the best member
+   * - 39:37
+     - zero
+   * - 49:40
+     - lowest DM index in the cluster
+   * - 59:50
+     - highest DM index in the cluster
+   * - 63:60
+     - zero
+
+The spectrum counter of a sample is that of the first input spectrum of its
+decimation group.
+
+Trigger
+-------
+
+``o_trig`` is high for exactly one cycle for each cluster, and two pulses are
+always separated by at least one low cycle, so a receiver can count them. A
+cluster fires when every hit with a sample time up to its first time plus
+``W`` has been searched, or when it closes, whichever comes first. A cluster
+that merges with another fires at most once, and two clusters that have both
+fired never merge. Storm records have no trigger.
+
+Registers
+---------
+
+The AXI4-Lite slave has one outstanding read and one outstanding write. A
+write needs its address and data beats, which may come in either order, and
+its response completes before the next write is taken. Responses are OKAY
+(0), SLVERR (2) for a write refused while the plan is busy, and DECERR (3) for
+an address outside the map. Reads of unused bits return zero. Writes obey the
+byte strobes. Writes to read-only registers are ignored with OKAY.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x49475A46
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [15:0] ``NCHAN``, [31:16] ``NDM_MAX``
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - 0
+     - [0] ``APPLY``, [1] ``CNT_CLEAR``; reads zero
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``PENDING``, [2] ``PLAN_ERR``, [3] ``ACTIVE``,
+       [7:4] ``CAUSE``, [8] ``EPOCH``, [9] ``STORM``, [10] ``BLANK``
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - one bit per interrupt source
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one bit per interrupt source
+   * - 0x018
+     - ``MAX_DELAY``
+     - RO
+     - 0
+     - [15:0] largest delay found by the last validation, saturating
+   * - 0x040
+     - ``PLAN_NDM``
+     - RW plan
+     - 0
+     - [10:0] number of trial DMs
+   * - 0x044
+     - ``PLAN_DM0``
+     - RW plan
+     - 0
+     - [15:0] first trial, in DM steps
+   * - 0x048
+     - ``PLAN_DECIM``
+     - RW plan
+     - 1
+     - [3:0] input spectra per sample
+   * - 0x04C
+     - ``PLAN_NORM``
+     - RW plan
+     - 0x3000_0006
+     - [3:0] ``NORM_SHIFT``, [31:16] ``NORM_GAIN`` (unsigned 4.12)
+   * - 0x050
+     - ``PLAN_DEAD``
+     - RW plan
+     - 0x0100_0000
+     - [15:0] ``DEAD_FLOOR``, [31:16] ``DEAD_SPECTRA``
+   * - 0x054
+     - ``PLAN_SK``
+     - RW plan
+     - 0x0000_0008
+     - [3:0] ``SK_LOG2M``, [8] ``SK_EN``
+   * - 0x058
+     - ``PLAN_SK_BOUNDS``
+     - RW plan
+     - 0xFFFF_0000
+     - [15:0] ``SK_LO``, [31:16] ``SK_HI``, both unsigned 4.12
+   * - 0x05C
+     - ``PLAN_RFI``
+     - RW plan
+     - 0
+     - [0] ``ZERODM_EN``, [1] ``IMPULSE_EN``, [15:8] ``IMPULSE_THRESH`` (unsigned 4.4)
+   * - 0x060
+     - ``PLAN_SNR``
+     - RW plan
+     - 0x0004_0800
+     - [15:0] ``SNR_THR`` (unsigned 8.8), [23:16] ``SNR_WARM`` (batches)
+   * - 0x064
+     - ``PLAN_SNR_FLOOR``
+     - RW plan
+     - 1
+     - [15:0] deviation floor
+   * - 0x068
+     - ``PLAN_CLUS``
+     - RW plan
+     - 0x0004_0008
+     - [7:0] ``W`` (samples), [25:16] ``DMWIN`` (trials)
+   * - 0x06C
+     - ``PLAN_SPAN``
+     - RW plan
+     - 256
+     - [15:0] ``SPAN_MAX`` (samples)
+   * - 0x070
+     - ``PLAN_STORM``
+     - RW plan
+     - 0x0004_0040
+     - [15:0] ``STORM_HITS``, [23:16] ``STORM_BATCHES``
+   * - 0x080-0x09C
+     - ``MASK[0..7]``
+     - RW plan
+     - 0
+     - bit ``b`` of word ``k`` masks channel ``32k + b``
+   * - 0x0A0
+     - ``FE_GAP``
+     - RW
+     - 0x0000_0108
+     - [3:0] ``GAP_FILL_MAX`` (0..8), [11:8] ``RESYNC_RUN`` (1..15)
+   * - 0x0A4
+     - ``FE_PERIOD``
+     - RW
+     - 0
+     - [23:0] nominal input spectrum period in cycles, 0 turns the watchdog off
+   * - 0x0A8
+     - ``FE_TIMEOUT``
+     - RW
+     - 0
+     - [23:0] grace after the due time, cycles
+   * - 0x0AC
+     - ``FE_DST_IP``
+     - RW
+     - 0
+     - packet variant: destination IPv4 address
+   * - 0x0B0
+     - ``FE_DST_PORT``
+     - RW
+     - 0
+     - packet variant: [15:0] destination UDP port
+   * - 0x0C0-0x0DC
+     - ``DEAD[0..7]``
+     - RO
+     - 0
+     - channels marked dead, bit per channel
+   * - 0x0E0-0x0FC
+     - ``SKFLAG[0..7]``
+     - RO
+     - 0
+     - channels flagged by SK in the current block
+   * - 0x100-0x1FC
+     - ``CNT[0..63]``
+     - RO
+     - 0
+     - counters, below
+   * - 0x400-0x7FC
+     - ``COEF[0..255]``
+     - RW plan
+     - none
+     - [23:0] delay per DM step of channel ``c`` at ``0x400 + 4c``, unsigned 8.16
+
+``GAP_FILL_MAX`` values above 8 act as 8, and a ``RESYNC_RUN`` of 0 acts as 1.
+``COEF`` words and ``MASK`` bits of channels at or above ``NCHAN`` read zero
+and ignore writes. ``COEF`` has no reset value, so the host writes every word
+before the first plan. The ``RW plan`` registers form the shadow plan.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - source
+     - set when
+   * - 0
+     - ``PLAN_APPLIED``
+     - a plan has switched in every unit
+   * - 1
+     - ``PLAN_ERROR``
+     - a plan was refused
+   * - 2
+     - ``STORM_START``
+     - a storm starts
+   * - 3
+     - ``STORM_END``
+     - a storm ends
+   * - 4
+     - ``CAND_OVERFLOW``
+     - a record was dropped by the release queue or the candidate FIFO
+   * - 5
+     - ``RESYNC``
+     - a front end resynchronized
+   * - 6
+     - ``CAND_AVAIL``
+     - a record entered the candidate FIFO
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and saturate at all ones. Writing ``CTRL.CNT_CLEAR = 1``
+clears them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - name
+     - counts
+   * - 0
+     - ``FE_SPECTRA``
+     - spectra accepted in sequence
+   * - 1
+     - ``FE_SHORT``
+     - short spectra
+   * - 2
+     - ``FE_LONG``
+     - long spectra
+   * - 3
+     - ``FE_LATE``
+     - late, out-of-sequence and duplicate spectra or packets
+   * - 4
+     - ``FE_GAP_FILL``
+     - fills sent for a gap in the numbering
+   * - 5
+     - ``FE_TIMEOUT_FILL``
+     - fills sent by the watchdog or the hold timeout
+   * - 6
+     - ``FE_RESYNC``
+     - resynchronizations
+   * - 7
+     - ``FE_STRAY``
+     - resynchronization candidates dropped
+   * - 8-18
+     - ``PKT_*``
+     - packet variant: frames seen and frames dropped by cause, in the order
+       ``FRAMES``, ``MAC_ERR``, ``ETHERTYPE``, ``IP_HDR``, ``FRAGMENT``,
+       ``IP_CSUM``, ``PROTO``, ``DST``, ``LENGTH``, ``PAYLOAD``, ``FULL``
+   * - 20
+     - ``NORM_SPECTRA``
+     - decimated spectra sent on
+   * - 21
+     - ``NORM_CLIP``
+     - samples clipped in requantization
+   * - 22
+     - ``NORM_DEAD``
+     - channels newly marked dead
+   * - 23
+     - ``NORM_IDLE_DROP``
+     - spectra discarded while no plan was active
+   * - 24
+     - ``RFI_SK_FLAG``
+     - channel blocks flagged by SK
+   * - 25
+     - ``RFI_IMPULSE``
+     - spectra zeroed as impulses
+   * - 28
+     - ``DD_SWEEPS``
+     - sweeps
+   * - 29
+     - ``DD_BUSY``
+     - cycles in which a sweep (write phase, reads or plan load) is in progress
+   * - 30
+     - ``DD_STALL``
+     - cycles in which excision waited on full staging
+   * - 31
+     - ``CYCLES``
+     - clock cycles
+   * - 32
+     - ``SNR_HITS``
+     - hits sent to the clusterer
+   * - 33
+     - ``SNR_BLANKED``
+     - batches searched while blanked
+   * - 36
+     - ``CL_CLUSTERS``
+     - clusters opened
+   * - 37
+     - ``CL_TRIGGERS``
+     - trigger pulses
+   * - 38
+     - ``CL_RECORDS``
+     - records that entered the candidate FIFO
+   * - 39
+     - ``CL_TRUNCATED``
+     - clusters closed early
+   * - 40
+     - ``CL_QUEUE_DROP``
+     - records dropped by a full release queue
+   * - 41
+     - ``CL_FIFO_DROP``
+     - records dropped by a full candidate FIFO
+   * - 42
+     - ``CL_STORMS``
+     - storms
+   * - 43
+     - ``CL_STORM_HITS``
+     - hits dropped during storms
+   * - 44
+     - ``REG_REFUSED``
+     - writes refused with SLVERR while the plan was busy
+   * - 45
+     - ``PLAN_APPLIED``
+     - plans that switched
+   * - 46
+     - ``PLAN_REFUSED``
+     - plans refused
+
+Engine occupancy over an interval is ``DD_BUSY / CYCLES``.
+
+Plans
+-----
+
+The host writes the shadow plan (every ``RW plan`` register, ``COEF`` and
+``MASK``) and then ``CTRL.APPLY = 1``. Validation starts at once and ``BUSY``
+rises before the response of the APPLY write. Validation reads every ``COEF``
+word of the build once, finds the largest, and forms the largest delay
+``(COEF_max x (DM0 + NDM - 1) + 2^15) >> 16``. The plan is refused, with the
+first failing cause in this order, if:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - code
+     - condition
+   * - ``DECIM``
+     - 2
+     - ``DECIM`` outside 1..8
+   * - ``NDM``
+     - 3
+     - ``NDM`` not a multiple of 16 in 16..``NDM_MAX``
+   * - ``NORM``
+     - 5
+     - ``NORM_SHIFT`` outside 1..12
+   * - ``SK``
+     - 4
+     - ``SK_LOG2M`` outside 4..8, or ``SK_LO > SK_HI``
+   * - ``WINDOW``
+     - 6
+     - ``SPAN_MAX`` of zero, ``SPAN_MAX`` below ``W``, or ``STORM_BATCHES`` of zero
+   * - ``DELAY``
+     - 1
+     - largest delay + 8 > 2,048
+
+A refused plan clears ``BUSY``, sets ``PLAN_ERR`` with ``CAUSE``, counts in
+``PLAN_REFUSED`` and raises ``IRQ_PLAN_ERROR``. ``PLAN_ERR`` and ``CAUSE``
+stay until the next APPLY is taken. The active plan is unchanged.
+
+An accepted plan is ``PENDING``. Normalization switches to it at its next
+batch boundary (every four decimated samples) and tags that batch with a new
+epoch. Each later stage switches when the tagged batch reaches it, so every
+sample is processed under exactly one plan. When the clusterer has switched,
+``BUSY`` and ``PENDING`` clear, ``ACTIVE`` and the ``EPOCH`` bit are updated,
+``PLAN_APPLIED`` counts and ``IRQ_PLAN_APPLIED`` is raised. The switch needs
+data to flow: with no input, a plan stays pending. Before the first plan,
+spectra are accepted and counted by the front end and discarded by
+normalization (``NORM_IDLE_DROP``), and nothing is searched. The epoch bit is
+0 after reset and toggles with each plan.
+
+While ``BUSY``, writes to the shadow plan and a second APPLY are refused with
+SLVERR, leave every register unchanged and count in ``REG_REFUSED``.
+Front-end settings, ``IRQ_*`` and ``CNT_CLEAR`` act at once at any time. A
+write of ``CTRL`` with ``APPLY`` set while ``BUSY`` is refused whole,
+including a ``CNT_CLEAR`` in the same write.
+
+Blanking. After a plan switch or a resynchronization the statistics of the
+stages that restart (normalization when ``DECIM`` changed or after a
+resynchronization, RFI excision, and the S/N noise estimate) need time, and
+the delay lines hold data from before the switch. No hit is sent to the
+clusterer for the batches whose times fall within the largest delay plus 16
+samples of the switch, nor for ``SNR_WARM`` batches after that. ``STATUS.BLANK``
+is high meanwhile and ``SNR_BLANKED`` counts them.
+
+Latency
+~~~~~~~
+
+A pulse triggers within ``W + 8`` decimated sample periods after the last
+input spectrum of its sweep has arrived, when the input comes at one spectrum
+per nominal period. The budget is ``W`` for the cluster window, 3 for the
+batch wait, ``0.875`` for the decimation wait at ``DECIM = 8``, ``0.1`` in the
+front end and up to ``2.7`` for the sweep itself. Each spectrum lost or held
+in the pulse's batch adds ``FE_TIMEOUT``.
+
+Reset
+-----
+
+Reset clears every control register of the block, the shadow plan and
+front-end settings to their reset values, counters, interrupt status, the
+sequence state of the front end and the epoch. RAM contents are not cleared
+and are never relied on: the ``COEF`` words keep whatever they held. After
+reset no plan is active. A transfer offered in the first cycle after reset
+ends waits for ``ready`` and is then taken normally.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - AXI read and write of the same register in one cycle
+     - the read returns the value before the write
+   * - counter read and increment in one cycle
+     - the read returns the value before the increment
+   * - ``CNT_CLEAR`` and an increment in one cycle
+     - the counter reads 1 afterwards
+   * - interrupt event and its W1C clear in one cycle
+     - the bit stays set
+   * - shadow plan write or APPLY while ``BUSY``
+     - refused with SLVERR, counted, nothing changes
+   * - ``COEF`` read while validation or the dedispersion plan load reads ``COEF``
+     - the AXI read waits and returns the stored word
+   * - AW and W beats in either order or together
+     - the write takes place when both have arrived
+   * - two clusters due to fire in one cycle
+     - two pulses, separated by at least one low cycle
+   * - two records ready for the release queue in one cycle
+     - sent in ascending best time, ties to the lower DM index

@@ -1,0 +1,438 @@
+// Types, formats, register map and unit interfaces shared by every Iguazu-FRB unit.
+package igz_pkg;
+
+  // ==========================================================================
+  // FIXED GEOMETRY
+  // ==========================================================================
+  localparam int unsigned NCHAN_LIMIT = 256;  // widest build
+  localparam int unsigned NDM_LIMIT = 1024;
+  localparam int unsigned CHAN_PER_BANK = 16;
+  localparam int unsigned DEPTH = 2048;  // samples per channel delay line
+  localparam int unsigned SAMP_PER_WORD = 4;
+  localparam int unsigned WORDS = DEPTH / SAMP_PER_WORD;  // 512 words per channel
+  localparam int unsigned ROUNDS = 16;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned WIDTHS = 5;
+  localparam int unsigned DM_PER_GROUP = 16;
+  localparam int unsigned DELAY_MARGIN = 8;  // largest delay + 8 <= DEPTH
+  localparam int unsigned DECIM_MAX = 8;
+  localparam int unsigned GAP_FILL_LIMIT = 8;
+  localparam int unsigned CLUS_ENTRIES = 16;
+  localparam int unsigned RELEASE_ENTRIES = 16;
+  localparam int unsigned CAND_FIFO_DEPTH = 32;
+
+  // Parameter sets of the three builds
+  localparam int unsigned FULL_NCHAN = 256;
+  localparam int unsigned FULL_NDM = 1024;
+  localparam int unsigned LAYOUT_NCHAN = 64;
+  localparam int unsigned LAYOUT_NDM = 256;
+  localparam int unsigned TEST_NCHAN = 32;
+  localparam int unsigned TEST_NDM = 64;
+
+  // ==========================================================================
+  // NUMBER FORMATS
+  // ==========================================================================
+  localparam int unsigned COUNT_W = 48;
+  localparam int unsigned TIME_W = 32;
+  localparam int unsigned CHAN_W = 8;
+  localparam int unsigned DM_W = 10;
+  localparam int unsigned NDM_W = 11;
+  localparam int unsigned DELAY_W = 11;
+  localparam int unsigned WORD_W = 9;
+  localparam int unsigned ROUND_W = 4;
+  localparam int unsigned POWER_W = 8;
+  localparam int unsigned DPOWER_W = 11;
+  localparam int unsigned Q_W = 4;
+  localparam int unsigned DD_W = 12;
+  localparam int unsigned BOX_W = 16;
+  localparam int unsigned SNR_W = 16;
+  localparam int unsigned COEF_W = 24;
+  localparam int unsigned COEF_FRAC = 16;
+  localparam int unsigned ACC_W = 28;
+  localparam int unsigned DM0_W = 16;
+  localparam int unsigned WIDTH_CODE_W = 3;
+  localparam int unsigned CNT_W = 32;
+
+  typedef logic [COUNT_W-1:0] count_t;  // source numbering of input spectra
+  typedef logic [TIME_W-1:0] time_t;  // decimated sample time, compared by signed difference
+  typedef logic [CHAN_W-1:0] chan_t;
+  typedef logic [DM_W-1:0] dm_t;
+  typedef logic [DELAY_W-1:0] delay_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [ROUND_W-1:0] round_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic [DPOWER_W-1:0] dpower_t;
+  typedef logic signed [Q_W-1:0] q_t;
+  typedef logic signed [DD_W-1:0] dd_t;
+  typedef logic signed [BOX_W-1:0] box_t;
+  typedef logic [SNR_W-1:0] snr_t;  // unsigned 8.8, saturating
+  typedef logic [COEF_W-1:0] coef_t;  // unsigned 8.16 samples per DM step
+  typedef logic [ACC_W-1:0] acc_t;  // unsigned 12.16
+  typedef logic [WIDTH_CODE_W-1:0] width_t;  // 0..4 for 1, 2, 4, 8, 16 samples
+
+  // ==========================================================================
+  // PLAN AND FRONT-END SETTINGS
+  // ==========================================================================
+  // Shadow plan as held by the registers. Units copy the fields they use when
+  // the first data of a new epoch reaches them; the shadow is frozen until
+  // the last unit has switched.
+  typedef struct packed {
+    logic [NDM_W-1:0]   ndm;             // 16..NDM_MAX, multiple of 16
+    logic [DM0_W-1:0]   dm0;
+    logic [3:0]         decim;           // 1..8
+    logic [3:0]         norm_shift;      // running statistics weight 2^-norm_shift
+    logic [15:0]        norm_gain;       // requantization scale, unsigned 4.12
+    logic [15:0]        dead_floor;      // variance floor, integer power^2 units
+    logic [15:0]        dead_spectra;    // decimated spectra under the floor
+    logic [3:0]         sk_log2m;        // SK block of 2^sk_log2m spectra, 4..8
+    logic               sk_en;
+    logic [15:0]        sk_lo;           // unsigned 4.12
+    logic [15:0]        sk_hi;           // unsigned 4.12
+    logic               zerodm_en;
+    logic               impulse_en;
+    logic [7:0]         impulse_thresh;  // unsigned 4.4, sample units
+    logic [15:0]        snr_thr;         // unsigned 8.8 sigma
+    logic [7:0]         snr_warm;        // batches
+    logic [15:0]        snr_floor;       // deviation floor, boxcar units
+    logic [7:0]         clus_w;          // samples
+    logic [DM_W-1:0]    clus_dmwin;      // DM steps
+    logic [15:0]        span_max;        // samples
+    logic [15:0]        storm_hits;      // hits per batch
+    logic [7:0]         storm_batches;
+    logic [DELAY_W-1:0] max_delay;       // largest delay, formed by validation
+  } plan_t;
+
+  // Front-end settings act at once and are not part of the plan.
+  typedef struct packed {
+    logic [3:0]  gap_fill_max;  // 0..8
+    logic [3:0]  resync_run;    // confirming run for a resynchronization, 1..15
+    logic [23:0] period;        // nominal input spectrum period, cycles
+    logic [23:0] timeout;       // grace after the due time, cycles
+    logic [31:0] dst_ip;
+    logic [15:0] dst_port;
+  } fe_cfg_t;
+
+  // ==========================================================================
+  // UNIT INTERFACES
+  // ==========================================================================
+  // Front end to norm, one channel per transfer
+  typedef struct packed {
+    power_t power;
+    logic   first;   // channel 0
+    logic   last;    // channel NCHAN-1
+    logic   fill;    // made by the front end, powers are zero
+    logic   resync;  // first spectrum after a resynchronization
+    count_t count;
+  } spec_t;
+
+  // Norm to rfi and rfi to dbuf, one channel per transfer
+  typedef struct packed {
+    q_t      q;
+    dpower_t power;    // decimated power, for the SK estimator
+    logic    first;
+    logic    last;
+    logic    fill;     // any input spectrum of the sample was a fill
+    logic    restart;  // statistics restarted, search must blank
+    logic    epoch;    // plan epoch
+    count_t  count;    // counter of the first input spectrum of the sample
+    time_t   t;        // decimated sample time, t[1:0] is the lane in its batch
+  } samp_t;
+
+  // Tags of a batch of four samples, staged with it in dbuf
+  typedef struct packed {
+    time_t                        t;        // time of lane 0, a multiple of 4
+    logic [LANES-1:0][COUNT_W-1:0] count;
+    logic [LANES-1:0]             fill;
+    logic                         epoch;
+    logic                         restart;  // any sample of the batch restarted
+  } tags_t;
+
+  // Sideband of one read cycle of a sweep, carried with the windows
+  typedef struct packed {
+    dm_t    dm;
+    round_t round;
+    logic   first_dm;  // first trial of the sweep
+    logic   last_dm;   // last trial of the sweep
+  } side_t;
+
+  // Dedispersed samples of one trial, from sum to box
+  typedef struct packed {
+    dm_t                        dm;
+    logic                       first_dm;
+    logic                       last_dm;
+    logic [LANES-1:0][DD_W-1:0] sample;  // signed, lane 0 oldest
+    tags_t                      tags;
+  } dd_beat_t;
+
+  // Boxcars of one trial, from box to snr
+  typedef struct packed {
+    dm_t                                    dm;
+    logic                                   first_dm;
+    logic                                   last_dm;
+    logic [LANES-1:0][WIDTHS-1:0][BOX_W-1:0] boxcar;  // signed, [lane][width code]
+    tags_t                                  tags;
+  } box_beat_t;
+
+  // Hit from snr to clus
+  typedef struct packed {
+    time_t  t;
+    count_t count;
+    dm_t    dm;
+    width_t width;
+    snr_t   snr;
+    logic   fill;
+    logic   epoch;
+  } hit_t;
+
+  // Batch boundary event from snr to clus, sent before the first and after
+  // the last hit of each sweep
+  typedef struct packed {
+    logic  last;     // 0 at sweep start, 1 at sweep end
+    logic  blanked;  // the search of this batch is blanked
+    tags_t tags;
+  } batch_ev_t;
+
+  // ==========================================================================
+  // CANDIDATE RECORD
+  // ==========================================================================
+  typedef struct packed {
+    logic epoch;
+    logic fill;
+    logic overflow;
+    logic truncated;
+    logic storm;
+  } rec_flags_t;
+
+  typedef struct packed {
+    count_t     count;  // best member, or storm start
+    dm_t        dm;
+    width_t     width;
+    snr_t       snr;
+    logic [15:0] size;  // members, or storm length in batches
+    dm_t        dm_lo;
+    dm_t        dm_hi;
+    rec_flags_t flags;
+  } rec_t;
+
+  localparam int unsigned REC_BEATS = 2;
+
+  function automatic logic [63:0] rec_beat0(rec_t rec);
+    rec_beat0 = {3'b000, rec.width, rec.dm, rec.count};
+  endfunction
+
+  function automatic logic [63:0] rec_beat1(rec_t rec);
+    rec_beat1 = {4'h0, rec.dm_hi, rec.dm_lo, 3'b000, rec.flags, rec.size, rec.snr};
+  endfunction
+
+  // ==========================================================================
+  // REGISTER MAP (byte addresses)
+  // ==========================================================================
+  localparam int unsigned ADDR_W = 12;
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  localparam addr_t REG_ID = 12'h000;
+  localparam addr_t REG_BUILD = 12'h004;
+  localparam addr_t REG_CTRL = 12'h008;
+  localparam addr_t REG_STATUS = 12'h00C;
+  localparam addr_t REG_IRQ_STATUS = 12'h010;
+  localparam addr_t REG_IRQ_ENABLE = 12'h014;
+  localparam addr_t REG_MAX_DELAY = 12'h018;
+
+  localparam addr_t REG_PLAN_NDM = 12'h040;
+  localparam addr_t REG_PLAN_DM0 = 12'h044;
+  localparam addr_t REG_PLAN_DECIM = 12'h048;
+  localparam addr_t REG_PLAN_NORM = 12'h04C;
+  localparam addr_t REG_PLAN_DEAD = 12'h050;
+  localparam addr_t REG_PLAN_SK = 12'h054;
+  localparam addr_t REG_PLAN_SK_BOUNDS = 12'h058;
+  localparam addr_t REG_PLAN_RFI = 12'h05C;
+  localparam addr_t REG_PLAN_SNR = 12'h060;
+  localparam addr_t REG_PLAN_SNR_FLOOR = 12'h064;
+  localparam addr_t REG_PLAN_CLUS = 12'h068;
+  localparam addr_t REG_PLAN_SPAN = 12'h06C;
+  localparam addr_t REG_PLAN_STORM = 12'h070;
+  localparam addr_t REG_MASK_BASE = 12'h080;  // 8 words, bit c masks channel c
+
+  localparam addr_t REG_FE_GAP = 12'h0A0;
+  localparam addr_t REG_FE_PERIOD = 12'h0A4;
+  localparam addr_t REG_FE_TIMEOUT = 12'h0A8;
+  localparam addr_t REG_FE_DST_IP = 12'h0AC;
+  localparam addr_t REG_FE_DST_PORT = 12'h0B0;
+
+  localparam addr_t REG_DEAD_BASE = 12'h0C0;  // 8 words, read only
+  localparam addr_t REG_SKFLAG_BASE = 12'h0E0;  // 8 words, read only
+  localparam addr_t REG_CNT_BASE = 12'h100;  // 64 counters, read only
+  localparam addr_t REG_COEF_BASE = 12'h400;  // 256 words
+
+  localparam logic [31:0] ID_VALUE = 32'h4947_5A46;  // "IGZF"
+
+  // CTRL
+  localparam int unsigned CTRL_APPLY = 0;
+  localparam int unsigned CTRL_CNT_CLEAR = 1;
+
+  // STATUS
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_PENDING = 1;
+  localparam int unsigned STATUS_PLAN_ERR = 2;
+  localparam int unsigned STATUS_ACTIVE = 3;
+  localparam int unsigned STATUS_CAUSE_LSB = 4;  // 4-bit cause
+  localparam int unsigned STATUS_EPOCH = 8;
+  localparam int unsigned STATUS_STORM = 9;
+  localparam int unsigned STATUS_BLANK = 10;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE   = 4'd0,
+    CAUSE_DELAY  = 4'd1,  // largest delay + 8 > 2048
+    CAUSE_DECIM  = 4'd2,  // DECIM outside 1..8
+    CAUSE_NDM    = 4'd3,  // NDM not a multiple of 16 in 16..NDM_MAX
+    CAUSE_SK     = 4'd4,  // SK block outside 16..256 or SK_LO > SK_HI
+    CAUSE_NORM   = 4'd5,  // NORM_SHIFT outside 1..12
+    CAUSE_WINDOW = 4'd6   // W, DMWIN, SPAN_MAX or storm limits out of range
+  } cause_e;
+
+  // Interrupt sources
+  typedef enum int unsigned {
+    IRQ_PLAN_APPLIED  = 0,
+    IRQ_PLAN_ERROR    = 1,
+    IRQ_STORM_START   = 2,
+    IRQ_STORM_END     = 3,
+    IRQ_CAND_OVERFLOW = 4,
+    IRQ_RESYNC        = 5,
+    IRQ_CAND_AVAIL    = 6
+  } irq_e;
+  localparam int unsigned NIRQ = 7;
+
+  // ==========================================================================
+  // COUNTERS (index i sits at REG_CNT_BASE + 4 i)
+  // ==========================================================================
+  typedef enum int unsigned {
+    CNT_FE_SPECTRA      = 0,   // spectra accepted in sequence
+    CNT_FE_SHORT        = 1,
+    CNT_FE_LONG         = 2,
+    CNT_FE_LATE         = 3,   // out of sequence, late or duplicate
+    CNT_FE_GAP_FILL     = 4,
+    CNT_FE_TIMEOUT_FILL = 5,
+    CNT_FE_RESYNC       = 6,
+    CNT_FE_STRAY        = 7,   // resynchronization candidates dropped
+    CNT_PKT_FRAMES      = 8,
+    CNT_PKT_MAC_ERR     = 9,
+    CNT_PKT_ETHERTYPE   = 10,
+    CNT_PKT_IP_HDR      = 11,
+    CNT_PKT_FRAGMENT    = 12,
+    CNT_PKT_IP_CSUM     = 13,
+    CNT_PKT_PROTO       = 14,
+    CNT_PKT_DST         = 15,
+    CNT_PKT_LENGTH      = 16,
+    CNT_PKT_PAYLOAD     = 17,
+    CNT_PKT_FULL        = 18,
+    CNT_NORM_SPECTRA    = 20,  // decimated spectra sent on
+    CNT_NORM_CLIP       = 21,
+    CNT_NORM_DEAD       = 22,  // channels newly marked dead
+    CNT_NORM_IDLE_DROP  = 23,  // spectra discarded before the first plan
+    CNT_RFI_SK_FLAG     = 24,  // channel blocks flagged by SK
+    CNT_RFI_IMPULSE     = 25,  // spectra blanked as impulses
+    CNT_DD_SWEEPS       = 28,
+    CNT_DD_BUSY         = 29,  // cycles with the engines in a sweep
+    CNT_DD_STALL        = 30,  // cycles rfi waited on full staging
+    CNT_CYCLES          = 31,
+    CNT_SNR_HITS        = 32,
+    CNT_SNR_BLANKED     = 33,  // batches searched while blanked
+    CNT_CL_CLUSTERS     = 36,
+    CNT_CL_TRIGGERS     = 37,
+    CNT_CL_RECORDS      = 38,
+    CNT_CL_TRUNCATED    = 39,
+    CNT_CL_QUEUE_DROP   = 40,
+    CNT_CL_FIFO_DROP    = 41,
+    CNT_CL_STORMS       = 42,
+    CNT_CL_STORM_HITS   = 43,  // hits dropped during storms
+    CNT_REG_REFUSED     = 44,  // writes refused while BUSY
+    CNT_PLAN_APPLIED    = 45,
+    CNT_PLAN_REFUSED    = 46
+  } cnt_e;
+  localparam int unsigned NCNT = 64;
+
+  // Counter events of each unit, one pulse per event
+  typedef struct packed {
+    logic spectra;
+    logic short_spec;
+    logic long_spec;
+    logic late;
+    logic gap_fill;
+    logic timeout_fill;
+    logic resync;
+    logic stray;
+  } fe_ev_t;
+
+  typedef struct packed {
+    logic frames;
+    logic mac_err;
+    logic ethertype;
+    logic ip_hdr;
+    logic fragment;
+    logic ip_csum;
+    logic proto;
+    logic dst;
+    logic length;
+    logic payload;
+    logic full;
+  } pkt_ev_t;
+
+  typedef struct packed {
+    logic spectra;
+    logic clip;
+    logic dead;
+    logic idle_drop;
+  } norm_ev_t;
+
+  typedef struct packed {
+    logic sk_flag;
+    logic impulse;
+  } rfi_ev_t;
+
+  typedef struct packed {
+    logic sweep;
+    logic busy;
+    logic stall;
+  } dd_ev_t;
+
+  typedef struct packed {
+    logic hit;
+    logic blanked;
+  } snr_ev_t;
+
+  typedef struct packed {
+    logic cluster;
+    logic trigger;
+    logic record;
+    logic truncated;
+    logic queue_drop;
+    logic fifo_drop;
+    logic storm;
+    logic storm_hit;
+    logic storm_start;
+    logic storm_end;
+    logic cand_avail;
+  } clus_ev_t;
+
+  // ==========================================================================
+  // UDP PAYLOAD
+  // ==========================================================================
+  localparam logic [31:0] PAYLOAD_MAGIC = 32'h4947_5A50;  // "IGZP"
+  localparam logic [7:0] PAYLOAD_VERSION = 8'd1;
+  localparam int unsigned PAYLOAD_HDR_BYTES = 16;
+
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+  // Sample time a is before b, safe across the wrap
+  function automatic logic time_before(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    time_before = diff[TIME_W-1];
+  endfunction
+
+  function automatic int unsigned width_samples(width_t code);
+    width_samples = 1 << code;
+  endfunction
+
+endpackage

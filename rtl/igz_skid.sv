@@ -1,0 +1,62 @@
+// Two-entry skid buffer that registers valid, data and ready.
+module igz_skid #(
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    // UPSTREAM
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    // DOWNSTREAM
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data
+);
+
+  logic             out_valid_r;
+  logic [WIDTH-1:0] out_data_r;
+  logic             skid_valid_r;
+  logic [WIDTH-1:0] skid_data_r;
+  logic             accept;
+  logic             out_free;
+
+  assign o_valid = out_valid_r;
+  assign o_data = out_data_r;
+  assign o_ready = i_rst_n && !skid_valid_r;
+  assign accept = i_valid && o_ready;
+  assign out_free = !out_valid_r || i_ready;
+
+  // CONTROL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= skid_valid_r || accept;
+      skid_valid_r <= 1'b0;
+    end else if (accept) begin
+      skid_valid_r <= 1'b1;
+    end
+  end
+
+  // DATA
+  always_ff @(posedge i_clk) begin
+    if (out_free) begin
+      out_data_r <= skid_valid_r ? skid_data_r : i_data;
+    end
+    if (accept && !out_free) begin
+      skid_data_r <= i_data;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(o_data));
+  a_skid_only_when_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+`endif
+
+endmodule
