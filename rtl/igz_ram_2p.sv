@@ -26,11 +26,14 @@ module igz_ram_2p #(
   localparam int unsigned MACRO_WIDTH = (WIDTH <= 16) ? 16 : 32;
   localparam int unsigned TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam bit USE_MACRO = (BITS > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
 `endif
 
   generate
+    if (USE_MACRO) begin : g_macro
 `ifdef IGZ_SRAM_MACROS
-    if (BITS > 4096) begin : g_macro
       logic [TILES*MACRO_WIDTH-1:0] wdata_pad;
       logic [TILES*MACRO_WIDTH-1:0] wmask_pad;
       logic [TILES*MACRO_WIDTH-1:0] rdata_pad;
@@ -277,9 +280,8 @@ module igz_ram_2p #(
           );
         end
       end
-    end else
 `endif
-    begin : g_model
+    end else begin : g_model
       logic [WIDTH-1:0] mem_r[DEPTH];
       logic [WIDTH-1:0] rdata_r;
 
