@@ -1,0 +1,457 @@
+Clustering and trigger
+======================
+
+``igz_clus`` groups the hits of the S/N stage into clusters by a
+friends-of-friends rule in time and DM, pulses ``o_trig`` once per cluster,
+and sends one candidate record per cluster in ascending order of the best
+member's sample time. A storm detector counts hits per batch and suppresses
+RFI floods, which it reports with a storm record of their own.
+
+The unit never stalls the sweep. Hits and batch events enter a 16-entry
+event buffer and are processed strictly in arrival order. A hit takes 3
+cycles in the table (1 when a storm drops it), a batch start event 1 cycle,
+and a batch end event about 8 cycles plus one per cluster it closes and one
+per record it releases. At the specified rate of at most four hits per 16
+cycles the table is busy at most 75% of the time, and the buffer absorbs
+four hits back to back and the work of a batch end. An assertion checks that
+the buffer never overflows.
+
+The table compares a hit with all 16 entries at once. The work is split over
+three register stages so that no path holds more than two levels of the
+reduction trees:
+
+- the hit enters with ``t + W``, ``t - W``, ``d + DMWIN`` and ``d - DMWIN``
+  already formed;
+- stage A forms the friend vector, and per entry whether the hit extends the
+  first time, the last time and the best member;
+- stage B picks the merge set and the surviving entry and runs the first two
+  levels of the merge trees (times, DM range, size sum, best member);
+- stage C finishes the trees and writes the table.
+
+The earliest first time among open clusters, with its entry, comes from a
+separate two-stage tree that always runs. It serves the early close and the
+horizon, and both wait until it has caught up with the last table write.
+
+Synthesized alone for the slow corner, the unit meets the 10.4 ns clock by
+the synthesis estimate of the layout, at about 100,000 cells, 13,500 of them
+flops. Most of the area is flop storage: the table, the release queue, the
+event buffer and the candidate FIFO.
+
+The rules below are exact and decide every record, flag and count. A model
+that applies them event by event, in arrival order, produces the same
+records in the same order as the RTL. Only the candidate FIFO depends on
+cycle timing, through the sink's backpressure.
+
+Notation
+--------
+
+Sample times are 32-bit and wrap. All time arithmetic is modulo 2^32, and
+times are compared by the sign of their difference:
+
+.. code-block:: text
+
+   before(a, b)   = ((a - b) mod 2^32) >= 2^31
+   notafter(a, b) = not before(b, a)
+   earlier(a, b)  = a if notafter(a, b) else b
+
+DM indices, sizes and counts use plain integer arithmetic. ``W``,
+``DMWIN``, ``SPAN_MAX``, ``STORM_HITS`` and ``STORM_BATCHES`` are the plan
+limits held by the unit (see *Plan switch*).
+
+Inputs
+------
+
+The S/N stage sends, for every sweep, a batch start event (``last`` = 0),
+the hits of the sweep, and a batch end event (``last`` = 1), at most one
+item per cycle. We call ``T`` the batch time (``tags.t``, a multiple of 4)
+of the most recent batch event. Every hit between the start and the end
+event of batch ``T`` must have ``T <= t <= T + 3``, and successive batches
+must not go back in time. Both are asserted. ``blanked`` is not used: a
+blanked batch simply has no hits.
+
+The unit keeps from each batch start event the batch time ``T``, the
+spectrum counter of lane 0 (``tags.count[0]``) and the epoch bit.
+
+Plan switch
+-----------
+
+At a batch event (start or end) whose epoch bit differs from the one held,
+or at the first batch event after reset, the unit copies ``W``, ``DMWIN``,
+``SPAN_MAX``, ``STORM_HITS`` and ``STORM_BATCHES`` from ``i_plan``, takes the
+new epoch bit, and pulses ``o_plan_done`` for one cycle. The new limits apply
+to that event and everything after it. Open clusters, queued records and the
+storm state carry over unchanged. Before the first switch every limit is
+zero.
+
+Storm detector
+--------------
+
+The detector keeps:
+
+- ``n``, the hits seen since the last batch start event, saturating at
+  65,536 (it counts every hit, dropped or not);
+- ``run``, the number of consecutive completed batches with ``n >
+  STORM_HITS``, saturating at 255;
+- during a storm, ``quiet`` (consecutive quiet batches, saturating at 255),
+  ``length`` (batches of the storm, saturating at 65,535), and the storm's
+  start time, start counter and epoch bit.
+
+A batch start event sets ``n = 0``. For every hit, ``n`` is incremented
+first. Then:
+
+- during a storm the hit is dropped (``storm_hit``);
+- otherwise, if ``n > STORM_HITS`` and ``run >= STORM_BATCHES - 1``, the storm
+  starts with this hit. The hit is dropped (``storm_hit``), ``o_storm`` rises,
+  ``storm`` and ``storm_start`` pulse, ``quiet = 0`` and ``length = 0``, and
+  the start time, counter and epoch are taken from the current batch (``T``,
+  ``tags.count[0]`` and the epoch bit of its start event);
+- otherwise the hit goes to the cluster table.
+
+The drop therefore begins with hit number ``STORM_HITS + 1`` of the batch
+that completes ``STORM_BATCHES`` stormy batches in a row. The earlier hits of
+that batch and the whole lead-in have been clustered.
+
+At every batch end event (step 3 below):
+
+- during a storm, ``length`` is incremented, ``quiet`` becomes ``quiet + 1``
+  if ``n <= STORM_HITS`` and 0 otherwise, and when ``quiet >=
+  STORM_BATCHES`` the storm ends: the storm record is pushed to the release
+  queue, ``o_storm`` falls, ``storm_end`` pulses and ``run = 0``;
+- otherwise ``run`` becomes ``run + 1`` if ``n > STORM_HITS`` and 0 otherwise.
+
+``length`` thus counts every batch from the one in which the storm started
+through the one that ended it, both included.
+
+Cluster table
+-------------
+
+The table holds up to 16 open clusters. Each keeps its first time (earliest
+member time), last time (latest member time), lowest and highest DM, size
+(members, saturating at 65,535), best member, and a fired bit. The open
+clusters are also ordered by age. A new cluster is the youngest, and a merged
+cluster takes the age of its oldest part. A model can give every opened
+cluster a serial number and let a merged cluster keep the smallest.
+
+Friend rule
+~~~~~~~~~~~
+
+A hit at time ``t`` and DM ``d`` is a friend of an open cluster when all four
+of these hold:
+
+.. code-block:: text
+
+   notafter(first - W, t)
+   notafter(t, last + W)
+   d + DMWIN >= dm_lo
+   d <= dm_hi + DMWIN
+
+The time test is taken against the whole span of the cluster widened by
+``W``. For a hit that is not earlier than the cluster's last time it is the
+same as being within ``W`` of the last time, and it keeps a hit that arrives
+out of time order within a batch (lanes and DMs interleave) from being
+missed.
+
+Best member
+~~~~~~~~~~~
+
+Member ``a`` is better than member ``b`` when ``snr_a > snr_b``, or the S/N
+is equal and ``before(t_a, t_b)``, or both are equal and ``dm_a < dm_b``.
+No two hits share a time and a DM, so the order is total. The best member
+of a cluster is the best of all hits that ever joined it, merges included.
+
+Joining and merging
+~~~~~~~~~~~~~~~~~~~
+
+Let ``F`` be the open clusters the hit is a friend of.
+
+- ``F`` empty: the hit opens a cluster with ``first = last = t``, ``dm_lo =
+  dm_hi = d``, size 1, the hit as best member, not fired (``cluster``
+  pulses). If 16 clusters are open, the early close below runs first.
+- ``F`` not empty: if ``F`` holds fired clusters, the target is the oldest of
+  them and the merge set ``M`` is the unfired clusters of ``F`` plus the
+  target. Otherwise ``M`` is all of ``F``. The clusters of ``M`` and the hit
+  become one cluster. The fired clusters of ``F`` other than the target are
+  left untouched, so two fired clusters never merge.
+
+The merged cluster has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - first time
+     - the earliest of the firsts of ``M`` and ``t``
+   * - last time
+     - the latest of the lasts of ``M`` and ``t``
+   * - DM range
+     - lowest ``dm_lo`` and highest ``dm_hi`` of ``M``, widened to ``d``
+   * - size
+     - sum of the sizes of ``M`` plus 1, saturating at 65,535
+   * - best member
+     - the best of the best members of ``M`` and the hit
+   * - fired
+     - set if any cluster of ``M`` had fired
+   * - age
+     - that of the oldest cluster of ``M``
+
+An unfired cluster that merges into a fired one never fires on its own, so
+every cluster, merged or not, fires exactly once.
+
+Early close
+~~~~~~~~~~~
+
+A hit that has no friend and finds 16 clusters open first closes the open
+cluster with the earliest first time (ties to the oldest). That cluster
+closes with ``TRUNCATED``, fires at once if it has not fired, and its
+record is pushed to the release queue. The new cluster then takes its
+entry.
+
+Batch end
+---------
+
+At the batch end event of batch ``T`` the unit works in this order.
+
+1. Fire. Every open unfired cluster with ``notafter(first + W, T + 3)``
+   fires. All hits with times up to ``first + W`` have then been searched.
+2. Close. Every open cluster with ``notafter(last + W, T + 3)`` closes,
+   because no later hit can be its friend. Every other open cluster with
+   ``((last - first) mod 2^32) + 1 >= SPAN_MAX`` closes with ``TRUNCATED`` and
+   fires if it has not fired. The closed clusters are pushed to the release
+   queue oldest first.
+3. Storm update, as described above. An ending storm pushes its record
+   after the closed clusters.
+4. Release, as described below, with the horizon ``H``.
+
+A normal close always finds the cluster fired, because ``first`` is not
+after ``last``.
+
+Trigger
+-------
+
+Every firing adds one to a pending count (any number can fall due in one
+cycle). ``o_trig`` is a registered output that goes high for one cycle
+whenever the count is not zero and ``o_trig`` was low in the previous cycle,
+so pulses come at most every other cycle and none is lost. ``trigger``
+pulses with ``o_trig``. ``o_trig_pending`` is high while any open cluster
+has not fired. It follows the table two cycles late.
+
+Release queue
+-------------
+
+Closed clusters and storm records wait in a release queue of 16 records,
+kept sorted by key:
+
+.. code-block:: text
+
+   key = (time, DM, storm bit)
+
+where the time is the best member's sample time (storm record: the start
+time), the DM the best member's DM (storm record: 0), and the storm bit 0
+for a cluster and 1 for a storm record. Keys compare time first with
+``before``, then DM, then the storm bit. A record pushed while the queue
+holds 16 records is dropped (``queue_drop``) and the next record that
+enters the candidate FIFO carries ``OVERFLOW``.
+
+Records leave the queue only at step 4 of a batch end. The horizon is
+
+.. code-block:: text
+
+   H = T + 4
+   H = earlier(H, first)       for the earliest first time of the open clusters
+   H = earlier(H, storm start) during a storm
+
+and while the smallest queued key has ``before(time, H)``, that record
+leaves for the candidate FIFO. No later hit, cluster or storm can give a key
+before ``H``, so records never go backward. During a storm nothing at or
+after its start time leaves until the storm record has been queued, which
+keeps the storm record in order. The records of clusters that close during
+a long storm therefore wait in the queue, and a storm that closes more
+than 16 of them drops the rest.
+
+Candidate FIFO
+--------------
+
+A record that leaves the queue enters the candidate FIFO of 32 records. If
+the FIFO is full it is dropped (``fifo_drop``) and the next record that
+enters carries ``OVERFLOW``. One flag serves both kinds of drop: it is set by
+any drop and cleared by the next record that enters, which carries it.
+``record`` and ``cand_avail`` pulse for every record that enters.
+
+The FIFO's head is sent as two beats (``igz_pkg::rec_beat0`` and
+``rec_beat1``) with ``tlast`` on the second, through a registered output
+stage that holds up to two more beats. With the sink stalled, 33 records
+can be held before the first drop.
+
+Record fields
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - cluster record
+     - storm record
+   * - spectrum counter
+     - best member's ``count``
+     - start counter
+   * - DM
+     - best member's DM
+     - 0
+   * - width code
+     - best member's width
+     - 0
+   * - S/N
+     - best member's S/N
+     - 0
+   * - size
+     - members
+     - ``length`` in batches
+   * - lowest and highest DM
+     - ``dm_lo`` and ``dm_hi``
+     - 0 and 0
+   * - ``STORM``
+     - 0
+     - 1
+   * - ``TRUNCATED``
+     - closed early (table full or ``SPAN_MAX``)
+     - 0
+   * - ``OVERFLOW``
+     - a record was dropped since the last record entered the FIFO
+     - same
+   * - ``FILL``
+     - best member's ``fill``
+     - 0
+   * - epoch
+     - best member's epoch bit
+     - epoch bit of the start batch
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1, 1
+     - clock, synchronous reset (active low)
+   * - ``i_hit_valid``, ``i_hit``
+     - in
+     - 1, ``hit_t``
+     - hits from the S/N stage
+   * - ``i_batch_valid``, ``i_batch``
+     - in
+     - 1, ``batch_ev_t``
+     - batch events from the S/N stage
+   * - ``i_plan``
+     - in
+     - ``plan_t``
+     - shadow plan, read at a plan switch
+   * - ``o_cand_tvalid``, ``i_cand_tready``, ``o_cand_tdata``, ``o_cand_tlast``
+     - out, in, out, out
+     - 1, 1, 64, 1
+     - candidate records, two beats each
+   * - ``o_trig``
+     - out
+     - 1
+     - one-cycle pulse per cluster
+   * - ``o_trig_pending``
+     - out
+     - 1
+     - an open cluster has not fired
+   * - ``o_plan_done``
+     - out
+     - 1
+     - pulse when the unit has switched to a new plan
+   * - ``o_storm``
+     - out
+     - 1
+     - high during a storm
+   * - ``o_ev``
+     - out
+     - ``clus_ev_t``
+     - counter and interrupt events, one pulse each
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - event
+     - pulses when
+   * - ``cluster``
+     - a cluster opens
+   * - ``trigger``
+     - ``o_trig`` pulses
+   * - ``record``
+     - a record enters the candidate FIFO
+   * - ``truncated``
+     - a cluster closes with ``TRUNCATED``
+   * - ``queue_drop``
+     - the release queue drops a record
+   * - ``fifo_drop``
+     - the candidate FIFO drops a record
+   * - ``storm``, ``storm_start``
+     - a storm starts
+   * - ``storm_hit``
+     - a storm drops a hit
+   * - ``storm_end``
+     - a storm ends
+   * - ``cand_avail``
+     - a record enters the candidate FIFO
+
+Reset
+-----
+
+Reset empties the event buffer, the table, the release queue and the FIFO,
+clears the storm state, the pending triggers, the overflow flag and the
+loaded plan. ``o_cand_tvalid``, ``o_trig`` and every event are low during
+reset.
+
+Verification
+------------
+
+The unit testbench drives hit streams and batch events into the RTL and
+into a reference model written from this note, and compares the records,
+triggers, pending flag, storm flag and every event count. With the sink never
+stalled past the FIFO, the records must match exactly, ``OVERFLOW`` included.
+With the sink stalled, the received records must be the model's records with
+exactly ``fifo_drop`` of them missing, and the first record after each gap
+must carry ``OVERFLOW``. After directed batches the testbench also waits for
+the unit to settle and checks that the triggers due at that batch end, and
+no others, have been sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - ``basic``
+     - two pulses and a pulse over two batches
+   * - ``table_full``
+     - 20 and then 24 unrelated hits at one time (DMs 0, 20, 40, ...), early closes
+   * - ``queue_overflow``
+     - 36 unrelated hits in one batch, so the release queue drops
+   * - ``merge``
+     - a hit bridging two fired clusters, two unfired clusters merged, an
+       unfired cluster merged into a fired one
+   * - ``early_fire``
+     - unfired clusters closed early by a full table fire at their close
+   * - ``span``
+     - one DM hit in every lane for 14 batches with ``SPAN_MAX`` 16
+   * - ``trigger_burst``
+     - 16 clusters fire at one batch end
+   * - ``storm``
+     - four hits on each of 64 DMs in four batches back to back, the storm
+       and its end
+   * - ``fifo_overflow``
+     - 60 records with the sink stalled, then drained
+   * - ``reset_mid``
+     - reset with hits in the event buffer and records in the stream, and a
+       batch event in the first cycle after reset
+   * - ``random``
+     - five runs of 100 to 150 batches with random pulses, noise, RFI bursts,
+       plan changes and backpressure, one with batches back to back

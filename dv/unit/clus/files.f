@@ -1,0 +1,8 @@
+rtl/igz_pkg.sv
+rtl/igz_fifo.sv
+rtl/igz_skid.sv
+rtl/igz_clus_table.sv
+rtl/igz_clus_release.sv
+rtl/igz_clus.sv
+dv/unit/clus/clus_ref_pkg.sv
+dv/unit/clus/tb_clus.sv

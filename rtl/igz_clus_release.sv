@@ -1,0 +1,127 @@
+// Release queue of closed records, kept sorted by best time and DM.
+module igz_clus_release
+  import igz_pkg::*;
+(
+    input  logic  i_clk,
+    input  logic  i_rst_n,
+    // PUSH
+    input  logic  i_push_valid,
+    input  rec_t  i_push_rec,
+    input  time_t i_push_time,
+    output logic  o_drop,
+    // RELEASE
+    input  logic  i_release_en,
+    input  time_t i_horizon,
+    output logic  o_pop_valid,
+    output rec_t  o_pop_rec,
+    output logic  o_due
+);
+
+  localparam int unsigned ENTRIES = RELEASE_ENTRIES;
+
+  typedef struct packed {
+    time_t t;
+    rec_t  rec;
+  } slot_t;
+
+  typedef logic [ENTRIES-1:0] vec_t;
+
+  // Key order: time, then DM, then cluster records ahead of storm records
+  function automatic logic key_less(slot_t a, slot_t b);
+    if (a.t != b.t) begin
+      key_less = time_before(a.t, b.t);
+    end else if (a.rec.dm != b.rec.dm) begin
+      key_less = a.rec.dm < b.rec.dm;
+    end else begin
+      key_less = !a.rec.flags.storm && b.rec.flags.storm;
+    end
+  endfunction
+
+  // ==========================================================================
+  // STORAGE
+  // ==========================================================================
+  vec_t valid_r;
+  slot_t slot_r[ENTRIES];
+  slot_t incoming;
+  vec_t goes_before;
+  logic push;
+  logic pop;
+
+  assign incoming = '{t: i_push_time, rec: i_push_rec};
+  assign push = i_push_valid && !valid_r[ENTRIES-1];
+  assign o_drop = i_push_valid && valid_r[ENTRIES-1];
+
+  assign o_due = valid_r[0] && time_before(slot_r[0].t, i_horizon);
+  assign pop = i_release_en && o_due;
+  assign o_pop_valid = pop;
+  assign o_pop_rec = slot_r[0].rec;
+
+  // An empty slot counts as later than anything, so the mask is a thermometer
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      goes_before[i] = !valid_r[i] || key_less(incoming, slot_r[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (push) begin
+      valid_r <= {valid_r[ENTRIES-2:0], 1'b1};
+    end else if (pop) begin
+      valid_r <= {1'b0, valid_r[ENTRIES-1:1]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (goes_before[i]) begin
+          if (i == 0) begin
+            slot_r[i] <= incoming;
+          end else if (!goes_before[i-1]) begin
+            slot_r[i] <= incoming;
+          end else begin
+            slot_r[i] <= slot_r[i-1];
+          end
+        end
+      end
+    end else if (pop) begin
+      for (int i = 0; i < ENTRIES - 1; i++) begin
+        slot_r[i] <= slot_r[i+1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  slot_t last_out_r;
+  logic  last_out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_out_valid_r <= 1'b0;
+    end else if (pop) begin
+      last_out_valid_r <= 1'b1;
+      last_out_r <= slot_r[0];
+    end
+  end
+
+  // Pushes and releases are kept apart by the sequencer
+  a_push_pop_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push_valid && i_release_en));
+  a_valid_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((valid_r + 1'b1) & valid_r) == '0);
+  a_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> !key_less(
+      slot_r[1], slot_r[0]
+  ));
+  a_never_backward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && last_out_valid_r) |-> key_less(
+      last_out_r, slot_r[0]
+  ));
+`endif
+
+endmodule
