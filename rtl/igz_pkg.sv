@@ -1,6 +1,10 @@
 // Types, formats, register map and unit interfaces shared by every Iguazu-FRB unit.
 package igz_pkg;
 
+  // Build sets, payload constants and register offsets serve the bench, the
+  // header and the packet variant, so one build never reads all of them.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // FIXED GEOMETRY
   // ==========================================================================
@@ -216,6 +220,8 @@ package igz_pkg;
 
   localparam int unsigned REC_BEATS = 2;
 
+  // Each beat takes only its own fields of the record
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [63:0] rec_beat0(rec_t rec);
     rec_beat0 = {3'b000, rec.width, rec.dm, rec.count};
   endfunction
@@ -223,6 +229,7 @@ package igz_pkg;
   function automatic logic [63:0] rec_beat1(rec_t rec);
     rec_beat1 = {4'h0, rec.dm_hi, rec.dm_lo, 3'b000, rec.flags, rec.size, rec.snr};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // REGISTER MAP (byte addresses)
@@ -434,5 +441,7 @@ package igz_pkg;
   function automatic int unsigned width_samples(width_t code);
     width_samples = 1 << code;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
