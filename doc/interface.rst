@@ -226,6 +226,9 @@ fills have been made since the last accepted spectrum, with ``DECIM`` and
 handled by the sequence rules. With no plan active the watchdog stops after
 ``GAP_FILL_MAX`` fills.
 
+The watchdog timer does not run while ``o_spec_tready`` is low, so spectra
+held at the input by backpressure from the search never turn into fills.
+
 Packet input
 ------------
 

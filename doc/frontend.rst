@@ -1,0 +1,279 @@
+Front end and normalization
+===========================
+
+The stream front end (``igz_srx``) turns the input AXI4-Stream into a clean
+spectrum stream, one channel per transfer, with gaps and timeouts filled by
+flagged spectra. The normalizer (``igz_norm``) decimates that stream, keeps
+per-channel running statistics and requantizes every decimated power to a
+signed 4-bit sample. What is seen at the block's ports (spectrum format,
+sequence rules, watchdog, counters, plans) is in the *Iguazu-FRB interface
+specification*. This note adds what a bit-exact model of the two units needs
+and the details that the interface leaves open.
+
+Stream front end
+----------------
+
+Slots and flow
+~~~~~~~~~~~~~~
+
+We store each incoming spectrum in one of two spectrum slots (flops,
+``NCHAN`` bytes each). A spectrum is classified in the cycle of its last beat,
+using the counter taken from ``tuser`` on its first beat. An accepted spectrum
+is committed to its slot at once and the next spectrum goes to the other
+slot. ``o_spec_tready`` is low only in reset and while the slot to be written
+next is still committed, that is while both slots are full. A dropped
+spectrum (short, long, late or stray) frees its slot at once, so it never
+costs a cycle of ``tready``.
+
+Every spectrum leaving the front end is either the contents of a slot or a
+fill. Fills need no slot. They are made on the output side, in order, when
+their turn comes. The output sends one channel per cycle while
+``i_spec_ready`` is high, with no idle cycle between spectra.
+
+Order of the output
+~~~~~~~~~~~~~~~~~~~
+
+Every decision (an accepted spectrum, a gap fill, a watchdog fill) is placed
+in one ordered queue, and spectra leave in the order of their decisions:
+
+* the fills owed to the watchdog before an accepted spectrum was classified,
+* then the gap fills of that spectrum (``N .. s-1``),
+* then the spectrum itself.
+
+Watchdog fills made after the last accepted spectrum wait behind it. The
+counter of a fill is the next counter of the output, which is the counter of
+the previous spectrum sent plus one. After a resynchronization the watchdog
+fills still owed from the old numbering go out first with their old counters,
+then the resynchronized spectrum with its own counter and the ``resync`` flag.
+The first spectrum after reset has no ``resync`` flag.
+
+A fill carries zero powers, the ``fill`` flag and its counter. ``FE_GAP_FILL``
+counts each gap fill as it starts on the output. ``FE_TIMEOUT_FILL`` counts a
+watchdog fill when the watchdog makes it, so it counts fills still waiting
+behind a stalled output.
+
+Classification
+~~~~~~~~~~~~~~
+
+The sequence table of the interface is applied first, and the resynchronization
+run is consulted only for a counter that falls under its last row. A counter
+inside ``N - 8 .. N + GAP_FILL_MAX`` therefore always follows the table, even
+when it also continues an open run (it then clears the run, as any spectrum
+that does not extend the run does). A late or duplicate spectrum clears the
+run too.
+
+The spectrum that completes a run is counted in ``FE_RESYNC`` and in
+``FE_SPECTRA``. Every accepted spectrum, including the first after reset and
+one preceded by gap fills, counts once in ``FE_SPECTRA``. A long spectrum
+counts in ``FE_LONG`` at its beat ``NCHAN/8``, where it is found, and the
+discarding then goes on up to its ``tlast``. A reset in the middle of a
+spectrum clears the beat count, so the remaining beats of that spectrum are
+taken as a new, short spectrum.
+
+Watchdog timing
+~~~~~~~~~~~~~~~
+
+The watchdog timer is loaded with ``FE_PERIOD + FE_TIMEOUT`` in the cycle
+that accepts spectrum ``N-1`` (the cycle of its last beat, ``L``) and counts
+down by one per cycle. It reaches zero in cycle ``L + 1 + FE_PERIOD +
+FE_TIMEOUT``, which is the due time plus ``FE_TIMEOUT``. In every cycle in
+which the timer is zero, the watchdog is on and allowed to continue, and no
+spectrum is accepted in that same cycle, a fill for ``N`` is made. The timer is
+then loaded with ``FE_PERIOD - 1``, so the next fill follows ``FE_PERIOD``
+cycles later. A spectrum whose last beat comes in the cycle that the timer
+reaches zero is still accepted.
+
+The front-end settings are registered on entry, so a write takes effect
+one cycle later. Writing a nonzero ``FE_PERIOD`` while the watchdog is off
+loads the timer with ``FE_PERIOD + FE_TIMEOUT``, so a fill is never made at
+once when the watchdog is switched on.
+
+The timer does not count, and no fill is made, in cycles in which
+``o_spec_tready`` is low. A stall caused by the search therefore never turns
+spectra waiting at the input into fills. When the watchdog has to wait (its fill limit is reached), the timer
+stays at zero, and a fill is made as soon as the limit allows again, for
+example when ``i_trig_pending`` rises.
+
+A spectrum that is being received when a watchdog fill for its own counter
+is made carries on into its slot. When it ends it is classified against the
+new ``N`` and dropped as late. A spectrum that ends in the cycle of a watchdog
+fill and is not accepted (late, short, long or stray) is classified against
+``N`` before the fill.
+
+The limit on fills in a row uses a count of watchdog fills since the last
+accepted spectrum, saturating at 8,191. The watchdog may make a fill while
+that count is below ``GAP_FILL_MAX`` (values above 8 act as 8), while
+``i_trig_pending`` is high, or, with a plan active, while the count is below
+``DECIM x (W + 8)``. This product is registered from the plan, so it follows
+a plan change one cycle late. The watchdog also waits while 32,768 or more of
+its fills wait behind the last accepted spectrum. The watchdog is off until the first
+spectrum after reset has set ``N``.
+
+Normalizer
+----------
+
+Norm takes one channel per cycle for as long as its output is taken. The
+pipeline never stalls. Its samples enter a 32-entry output FIFO, and
+``o_spec_ready`` is high (outside reset) while that FIFO holds 16 entries or
+fewer, which leaves room for every channel in flight. Under a long output
+stall, input is therefore refused about 16 cycles after the output stops.
+
+Plans and decimation groups
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decimation group is ``DECIM`` consecutive input spectra. A new group starts
+with the first spectrum after the previous group is complete, and with every
+spectrum marked ``resync``, which discards a partial group. The decision that
+starts a group is taken when the group's first channel is accepted, and the
+plan switch is part of it:
+
+#. If ``i_plan_pending`` is high in the cycle in which that first channel is
+   accepted, norm has not yet taken this pending plan, and the time ``t`` of
+   the sample that the group will form is a multiple of 4, norm copies
+   ``DECIM``, ``NORM_SHIFT``, ``NORM_GAIN``, ``DEAD_FLOOR`` and
+   ``DEAD_SPECTRA`` from ``i_plan`` as it is in that cycle, toggles its epoch
+   and pulses ``o_plan_taken`` for one cycle. ``DECIM`` values of 0 act as 1
+   and values above 8 as 8, and a ``NORM_SHIFT`` above 12 acts as 12. A plan
+   is taken once, and norm takes a new one only after ``i_plan_pending`` has
+   been low.
+#. The statistics restart with this group if it is the first plan, if the
+   new plan changes ``DECIM``, or if the spectrum is marked ``resync``.
+
+Before the first plan every input spectrum is discarded and counted once in
+``NORM_IDLE_DROP``, and nothing is sent. The first plan is taken by the first
+spectrum whose first channel is accepted while ``i_plan_pending`` is high,
+with ``t = 0``.
+
+Every group yields one sample per channel, sent in channel order. The sample
+time ``t`` starts at 0 with the first sample after reset and increases by one
+per sample sent, fills included. It never restarts. ``count`` is the counter of
+the group's first input spectrum, and ``epoch`` the epoch in force for the
+group. ``restart`` is set on every sample from the first sample of a
+restarted group up to and including the last sample of its batch
+(``t mod 4 = 3``). A sample is a fill if any spectrum of its group was one.
+``NORM_SPECTRA`` counts each sample (all channels of one ``t``) once.
+
+The decimated power of channel ``c`` is ``P = sum of the DECIM input powers``
+(11 bits). The powers of a fill spectrum are taken as zero whatever they are.
+
+Statistics
+~~~~~~~~~~
+
+Norm keeps three values per channel in a two-port RAM. All arithmetic is in
+integers, ``>>`` is an arithmetic shift (floor) and ``round_s(x) = (x + h_s)
+>> s`` with ``h_s = 2^(s-1)`` for ``s > 0`` and ``h_0 = 0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - format
+     - bits
+   * - mean ``M``
+     - unsigned, 16 fraction bits (real mean ``M / 2^16``)
+     - 27
+   * - variance ``V``
+     - unsigned, 20 fraction bits (real variance ``V / 2^20``)
+     - 42
+   * - under-floor count ``U``
+     - unsigned, saturating at 65,535
+     - 16
+
+Let ``j`` be the number of non-fill samples since the statistics last
+restarted, before the current one. It is common to all channels, saturates at
+4,095 and is 0 for the first non-fill sample after a restart. The shift of a
+sample is ``s = min(NORM_SHIFT, floor(log2(j + 1)))``, so the first updates
+weigh ``1/2, 1/2, 1/4, ...`` until ``2^-NORM_SHIFT`` is reached.
+
+For every non-fill sample, with ``M``, ``V`` and ``U`` as stored before it:
+
+.. code-block:: text
+
+   d  = P * 2^16 - M                    signed
+   d4 = (d + 2^11) >> 12                signed, 4 fraction bits, |d4| <= 32,640
+   x  = d4 * d4                         unsigned, 8 fraction bits
+
+   j = 0:   M' = P * 2^16,  V' = 0,  U' = 0
+   j >= 1:  M' = M + round_s(d)
+            V' = V + round_s(x * 2^12 - V)
+            U' = U + 1 (saturating) if V' < DEAD_FLOOR * 2^20, else 0
+
+Fill samples read and write nothing and do not change ``j``.
+
+Requantization
+~~~~~~~~~~~~~~
+
+The gain comes from the stored variance ``V`` (before the update) without a
+divider. Let ``n`` be the position of the most significant one of ``V`` (0 to
+41), with ``n = 0`` for ``V = 0``. The seven bits below that one form ``f``
+(bits shifted in from below bit 0 are zero), and ``p = n mod 2``. The table
+index is ``i = 128 p + f`` and the table holds, for ``i`` from 0 to 255,
+
+.. code-block:: text
+
+   m(i)     = (1 + (f + 0.5) / 128) * 2^p
+   RSQRT(i) = floor(2^16 / sqrt(m(i)) + 0.5)        16 bits, 32,800 to 65,408
+
+``rtl/tables/gen_rsqrt_table.py`` writes this table. The variance is
+``m * 2^(2h)`` with ``h = floor(n / 2) - 10``, and the sample is
+
+.. code-block:: text
+
+   g  = (NORM_GAIN * RSQRT(i) + 2^13) >> 14       unsigned, 18 bits
+   y  = d4 * g                                    signed
+   sh = 8 + floor(n / 2)                          8 to 28
+   qr = (y + 2^(sh-1)) >> sh
+   q  = min(7, max(-8, qr))
+
+This is ``round(NORM_GAIN * (P - mean) / sqrt(variance))`` with the gain
+within 0.2% (the table's resolution) and ``P - mean`` rounded to 1/16. On
+random variances and differences, 0.16% of the samples differ by one step
+from exact floating-point rounding. With the reset ``NORM_GAIN`` of 3.0 the step is
+one third of the channel's standard deviation.
+
+The output of a channel at one sample is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case, first that applies
+     - ``q``
+     - ``power``
+     - ``NORM_CLIP``
+   * - fill sample
+     - 0
+     - 0
+     - no
+   * - channel dead after this sample
+     - 0
+     - 0
+     - no
+   * - ``j`` below 2 (no variance yet)
+     - 0
+     - ``P``
+     - no
+   * - otherwise
+     - ``q``
+     - ``P``
+     - once if ``qr`` is outside -8..7
+
+Dead channels
+~~~~~~~~~~~~~
+
+A channel is dead after a sample when ``j >= 1``, ``V' < DEAD_FLOOR * 2^20``
+and ``U' >= DEAD_SPECTRA``. Its bit in ``o_dead`` then sets, and
+``NORM_DEAD`` counts the change from live to dead once. The first sample whose
+``V'`` reaches the floor clears ``U'`` and the bit, and that sample is sent
+with its normal ``q``. A ``DEAD_FLOOR`` of 0 marks no channel dead. The sample
+with ``j = 0`` after a restart clears the channel's bit. Reset clears all bits.
+
+Pipeline notes
+~~~~~~~~~~~~~~
+
+The state RAM of a channel is read twelve cycles before it is written back.
+A channel comes back only after ``NCHAN`` cycles, so for ``NCHAN >= 32`` a
+read never meets a pending write of its own channel, and an assertion checks
+this. Each sample carries its plan fields and ``j`` in one of four tag slots,
+so the last channels of one sample and the first of the next can use
+different plans. Partial decimation sums circulate through a shift register
+in channel order instead of an addressed array.
