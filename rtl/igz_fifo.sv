@@ -64,7 +64,7 @@ module igz_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH));
   a_valid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data));
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data));
   a_level_tracks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (level_r == LEVEL_W'(DEPTH)) || (level_r == '0) || (wr_ptr_r != rd_ptr_r));

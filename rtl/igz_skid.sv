@@ -54,7 +54,7 @@ module igz_skid #(
 `ifndef SYNTHESIS
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data));
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data));
   a_skid_only_when_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
 `endif
