@@ -124,14 +124,18 @@ Group update
 ------------
 
 Every group is updated once per sweep, when its 16th DM has been scored, from
-the 64 values it saw (16 DMs by 4 lanes) at each width. The values go in
-after clipping at the threshold, so a bright pulse adds no more than
-``thr_sigma`` per value to the noise estimate:
+the 64 values it saw (16 DMs by 4 lanes) at each width. Once the entry has a
+deviation, the values go in clipped to three deviations either side of the
+mean, so a pulse that covers a whole group raises its deviation by under 5%
+per update at the settled weight, and a pulse never feeds its own
+threshold. Clipping at the threshold instead (eight deviations) let wide
+pulses raise the deviation by up to half over the batches before their peak.
 
 .. code-block:: text
 
-   c    = min(diff, thr_sigma)   if age >= 2
-   c    = diff                   otherwise
+   lim  = min(2^23 - 1, 3 * dev)
+   c    = max(-lim, min(diff, lim))  if age >= 2
+   c    = diff                       otherwise
    S    = sum of c over the 64 values            (signed)
    A    = sum of |c| over the 64 values          (unsigned)
 

@@ -324,9 +324,11 @@ module igz_snr
   // ==========================================================================
   stage_t                         stage0_nxt;
   stage_t                         stage0_r;
-  logic signed [       BOX_W-1:0] box0_r      [LANES];
+  logic signed [       BOX_W-1:0] box0_r                                   [LANES];
   mean_t                          ref0_r;
   thrs_t                          thr0_r;
+  thrs_t                          lim0_r;  // update clip, three deviations
+  logic        [        THRS_W:0] dev3;
   logic        [     RECIP_W-1:0] recip0_r;
   logic        [     SHIFT_W-1:0] shift0_r;
   logic                           ready0_r;
@@ -372,12 +374,15 @@ module igz_snr
     end
   end
 
+  assign dev3 = (THRS_W + 1)'(entry_sel.dev) + ((THRS_W + 1)'(entry_sel.dev) << 1);
+
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       box0_r[k] <= box_sel[k];
     end
     ref0_r   <= group_empty ? '0 : entry_sel.mean;
     thr0_r   <= entry_sel.thr_sigma;
+    lim0_r   <= dev3[THRS_W] ? '1 : dev3[THRS_W-1:0];
     recip0_r <= entry_sel.recip;
     shift0_r <= entry_sel.shift;
     ready0_r <= group_ready;
@@ -407,6 +412,7 @@ module igz_snr
         .i_box       (box0_r[k]),
         .i_ref       (ref0_r),
         .i_thr_sigma (thr0_r),
+        .i_clip_lim  (lim0_r),
         .i_recip     (recip0_r),
         .i_shift     (shift0_r),
         .i_clip_en   (ready0_r),
@@ -733,8 +739,7 @@ module igz_snr
   else $error("igz_snr: group write-back took over 40 cycles");
 
   a_ready_after_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_close |-> ##[1:41] o_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_close |-> ##[1:41] o_ready)
   else $error("igz_snr: ready not back within 41 cycles of a sweep's last beat");
 
   a_record_free :

@@ -15,6 +15,7 @@ module igz_snr_lane
     input  logic signed [       BOX_W-1:0] i_box,
     input  logic signed [      MEAN_W-1:0] i_ref,
     input  logic        [      THRS_W-1:0] i_thr_sigma,
+    input  logic        [      THRS_W-1:0] i_clip_lim,    // update clip, both signs
     input  logic        [     RECIP_W-1:0] i_recip,
     input  logic        [     SHIFT_W-1:0] i_shift,
     input  logic                           i_clip_en,     // entry has had two updates
@@ -76,7 +77,9 @@ module igz_snr_lane
   diff_t               diff_nxt;
   diff_t               diff1_r;
   logic                above1_r;
-  logic  [ THRS_W-1:0] thr1_r;
+  logic                over1_r;
+  logic                under1_r;
+  logic  [ THRS_W-1:0] lim1_r;
   logic  [RECIP_W-1:0] recip1_r;
   logic  [SHIFT_W-1:0] shift1_r;
   logic                clip_en1_r;
@@ -87,7 +90,9 @@ module igz_snr_lane
   always_ff @(posedge i_clk) begin
     diff1_r    <= diff_nxt;
     above1_r   <= diff_nxt > $signed({1'b0, i_thr_sigma});
-    thr1_r     <= i_thr_sigma;
+    over1_r    <= diff_nxt > $signed({1'b0, i_clip_lim});
+    under1_r   <= diff_nxt < -$signed({1'b0, i_clip_lim});
+    lim1_r     <= i_clip_lim;
     recip1_r   <= i_recip;
     shift1_r   <= i_shift;
     clip_en1_r <= i_clip_en;
@@ -106,8 +111,17 @@ module igz_snr_lane
   logic  [SHIFT_W-1:0] shift2_r;
   logic                hit2_r;
 
-  assign clip_nxt = (clip_en1_r && above1_r) ? $signed({1'b0, thr1_r}) : diff1_r;
-  assign dpos     = (diff1_r > 0) ? DPOS_W'(diff1_r) : '0;
+  // Noise updates see every value clipped to three deviations either side
+  // of the mean, so a pulse moves the deviation by a few percent at most.
+  always_comb begin
+    clip_nxt = diff1_r;
+    if (clip_en1_r && over1_r) begin
+      clip_nxt = $signed({1'b0, lim1_r});
+    end else if (clip_en1_r && under1_r) begin
+      clip_nxt = -$signed({1'b0, lim1_r});
+    end
+  end
+  assign dpos = (diff1_r > 0) ? DPOS_W'(diff1_r) : '0;
 
   always_ff @(posedge i_clk) begin
     clip2_r  <= clip_nxt;

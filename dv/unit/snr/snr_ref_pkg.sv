@@ -235,6 +235,7 @@ package snr_ref_pkg;
         for (int k = 0; k < LANES; k++) begin
           longint diff = b[k][w] * 64 - ref_mean;
           longint c;
+          longint lim;
           longint snr;
           bit     hit;
           hit = (cur_age >= 2) && (cur[w].dev >= floor_dev) && (diff > cur[w].thr_sigma) &&
@@ -250,7 +251,8 @@ package snr_ref_pkg;
             best_width[k] = w;
             best_snr[k]   = snr;
           end
-          c = (cur_age >= 2) ? min2(diff, cur[w].thr_sigma) : diff;
+          lim = min2(THRS_MAX, 3 * cur[w].dev);
+          c = (cur_age >= 2) ? ((diff > lim) ? lim : (diff < -lim) ? -lim : diff) : diff;
           acc_sum[w] += c;
           acc_abs[w] += (c < 0) ? -c : c;
           if (!known) acc_known[w] = 0;
