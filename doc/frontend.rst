@@ -74,8 +74,10 @@ Watchdog timing
 ~~~~~~~~~~~~~~~
 
 The watchdog timer is loaded with ``FE_PERIOD + FE_TIMEOUT`` in the cycle
-that accepts spectrum ``N-1`` (the cycle of its last beat, ``L``) and counts
-down by one per cycle. It reaches zero in cycle ``L + 1 + FE_PERIOD +
+that classifies any complete spectrum, accepted or dropped as late,
+duplicate or stray (the cycle of its last beat, ``L``), and counts down by
+one per cycle. When a fill is made in that same cycle, the arrival's load
+wins. It reaches zero in cycle ``L + 1 + FE_PERIOD +
 FE_TIMEOUT``, which is the due time plus ``FE_TIMEOUT``. In every cycle in
 which the timer is zero, the watchdog is on and allowed to continue, and no
 spectrum is accepted in that same cycle, a fill for ``N`` is made. The timer is

@@ -209,9 +209,12 @@ Watchdog
 
 The watchdog keeps the search moving through an outage. It is off while
 ``FE_PERIOD`` is zero. Each expected spectrum ``N`` has a due time: the cycle
-after the last beat of the accepted spectrum ``N-1`` plus ``FE_PERIOD``, or,
-when ``N-1`` was itself a fill made by the watchdog, the due time of ``N-1``
-plus ``FE_PERIOD``. When spectrum ``N`` has not been completed and accepted by
+after the last beat of the most recent complete spectrum (accepted, late,
+duplicate or stray) plus ``FE_PERIOD``, or, when the watchdog has made a fill
+since that spectrum, the due time of the fill plus ``FE_PERIOD``. A complete
+spectrum that ends in the cycle of a fill counts as the more recent. Any
+arrival restarts the interval because the source is then known to be alive,
+so one spectrum that arrives early or out of order costs at most one fill. When spectrum ``N`` has not been completed and accepted by
 its due time plus ``FE_TIMEOUT``, a fill for ``N`` is sent at once, ``N``
 advances and ``FE_TIMEOUT_FILL`` counts. A spectrum ``N`` that has started but
 not ended by then is treated as missing, and it is dropped as late when it

@@ -254,6 +254,13 @@ module igz_srx
         wd_run_nxt = wd_run_r + 1'b1;
       end
     end
+
+    // Any complete spectrum shows the source is alive, so it restarts the
+    // interval. Without this, one early arrival leaves every later spectrum
+    // behind its deadline and each is replaced by a fill.
+    if (complete && !accept) begin
+      timer_nxt = reload_accept_r;
+    end
   end
 
   // Counter less N, kept current while the spectrum is received
