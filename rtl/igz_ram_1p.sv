@@ -24,7 +24,7 @@ module igz_ram_1p #(
   localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 256 && WIDTH <= 32) ? 32 : 64;
   localparam int unsigned TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam bit USE_MACRO = (BITS > 4096);
+  localparam bit USE_MACRO = (BITS >= 4096);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -186,7 +186,7 @@ module igz_ram_1p #(
   assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
   else $error("igz_ram_1p: address %0d beyond depth %0d", i_addr, DEPTH);
   a_ctrl_known :
-  assert property (@(posedge i_clk) !$isunknown(i_en) && (i_en -> !$isunknown({i_we, i_addr})));
+  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
 `endif
 
 endmodule

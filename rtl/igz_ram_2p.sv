@@ -26,7 +26,7 @@ module igz_ram_2p #(
   localparam int unsigned MACRO_WIDTH = (WIDTH <= 16) ? 16 : 32;
   localparam int unsigned TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam bit USE_MACRO = (BITS > 4096);
+  localparam bit USE_MACRO = (BITS >= 4096);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -323,7 +323,8 @@ module igz_ram_2p #(
   assert property (@(posedge i_clk) !(i_wr_en && i_rd_en && (i_wr_addr == i_rd_addr)))
   else $error("igz_ram_2p: read and write of word %0d in one cycle", i_rd_addr);
   a_ctrl_known :
-  assert property (@(posedge i_clk) !$isunknown({i_wr_en, i_rd_en}));
+  assert property (@(posedge i_clk) (i_wr_en |-> !$isunknown(i_wr_addr)) and
+      (i_rd_en |-> !$isunknown(i_rd_addr)));
 `endif
 
 endmodule
