@@ -1,0 +1,366 @@
+Dedispersion
+============
+
+The dedispersion core turns each batch of four excised spectra into
+``NDM`` dedispersed samples per lane. It has three units. ``igz_dbuf``
+stages incoming samples and holds the per-channel delay lines,
+``igz_dly`` sequences the sweeps and produces the delays, and ``igz_sum``
+adds the channels of each trial. A sweep visits every trial DM of the
+active plan once for one batch.
+
+Time is counted in decimated samples. Batch ``m`` is the ``m``-th batch
+written into the delay lines since reset. Its four samples are lanes
+``k = 0..3``, with lane ``k`` the sample whose time ``t`` has
+``t[1:0] = k``. Within a sample the channels arrive in order, ``first``
+on channel 0 and ``last`` on channel ``NCHAN - 1``.
+
+The number of engines is ``NENG = NCHAN / 16``. Engine ``e`` owns bank
+``e``, which holds channels ``16e`` to ``16e + 15``.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - build
+     - ``NCHAN``
+     - ``NENG``
+     - ``NDM_MAX``
+     - staging RAMs
+     - write phase (cycles)
+   * - full
+     - 256
+     - 16
+     - 1,024
+     - 4
+     - 64
+   * - layout
+     - 64
+     - 4
+     - 256
+     - 1
+     - 64
+   * - test
+     - 32
+     - 2
+     - 64
+     - 1
+     - 32
+
+Arithmetic
+----------
+
+The delay of channel ``c`` at trial ``d`` (``0 <= d < NDM``) is
+
+.. code-block:: text
+
+   acc(c, d)   = COEF[c] * (DM0 + d)                 (28-bit unsigned, 12.16)
+   delay(c, d) = (acc(c, d) + 2^15) >> 16            (11-bit, 0..2047)
+
+``COEF`` is unsigned 8.16 and ``DM0`` is unsigned 16-bit. For an accepted
+plan every delay is at most 2,040, because validation refuses a plan whose
+largest delay plus 8 exceeds 2,048. The product then fits in 28 bits, and
+the hardware forms it modulo 2^28.
+
+Let ``x[c][j]`` be the 4-bit signed sample of channel ``c`` at sample index
+``j = 4m + k`` (batch ``m``, lane ``k``). The output of trial ``d`` for
+batch ``m`` holds, for each lane ``k``,
+
+.. code-block:: text
+
+   D[d][4m + k] = sum over c = 0..NCHAN-1 of x[c][4m + k - delay(c, d)]
+
+as a 12-bit signed value. The sum cannot overflow, since
+``-8 * 256 = -2048`` and ``7 * 256 = 1792``.
+
+Samples from before a plan switch are valid history and are used as they
+are. Only reset breaks the history: a term whose index ``4m + k - delay``
+is negative refers to a sample from before reset, and its value is
+undefined (see `Reset`_).
+
+Output beat
+-----------
+
+``igz_sum`` sends one ``dd_beat_t`` per trial on ``o_dd`` with
+``o_dd_valid`` high for one cycle. There is no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - contents
+   * - ``dm``
+     - trial index ``d``, 0..``NDM - 1``
+   * - ``first_dm``
+     - set on the first trial of the sweep in sweep order
+   * - ``last_dm``
+     - set on the last trial of the sweep in sweep order
+   * - ``sample[k]``
+     - ``D[d][4m + k]``, lane 0 oldest
+   * - ``tags``
+     - the tags of the swept batch, unchanged
+
+A batch's tags are formed in staging as follows. ``t`` is the time of the
+lane 0 sample with bits ``[1:0]`` cleared, ``count[k]`` and ``fill[k]``
+come from the lane ``k`` sample, ``epoch`` comes from lane 0 and
+``restart`` is the OR of the four lanes. Each is taken from the sample's
+channel 0.
+
+Beats of one sweep are 16 cycles apart. The first beat of a sweep
+follows the last beat of the previous one by at least the write phase.
+
+Sweep order
+-----------
+
+Sweeps alternate direction so that the accumulators never need a base
+value reloaded. The first sweep after a plan load runs ``d = 0, 1, ...,
+NDM - 1``. The next runs ``d = NDM - 1`` down to 0, and so on. With the
+sweeps since the last plan load numbered from 0, an even sweep runs up
+and an odd sweep runs down. A reset clears the count, but no sweep runs
+after reset until a plan has been loaded, so the first sweep after reset
+always runs up.
+
+The reference model must follow this order, because the order of hits
+within a batch decides which cluster a hit joins.
+
+Accumulator rule. Each accumulator holds ``COEF[c] * (DM0 + d)`` for the
+trial in use. After each use it steps to the next trial of the same sweep
+(``+ COEF[c]`` going up, ``- COEF[c]`` going down), except after the
+sweep's last trial. The first trial of the next sweep then finds the
+value it needs, because the next sweep starts where the previous ended.
+An assertion checks ``acc == COEF * (DM0 + d)`` at every use.
+
+Sweep sequence
+--------------
+
+A sweep of the oldest staged batch starts when all of the following hold:
+
+* a batch is staged and not yet swept,
+* the previous sweep has issued its last read,
+* the plan of the batch is loaded (see `Plan load`_),
+* ``i_snr_ready`` is high.
+
+``igz_snr`` is expected to lower its ready when the first beat of a sweep
+reaches it and to raise it once the sweep's last DM group has been
+written back. The check therefore holds the next sweep until that
+write-back, whatever the build's pipeline depth.
+
+A sweep has three parts. Cycle 0 is the cycle in which ``o_sweep_start``
+is high. Let ``CPS`` be the channels per staging RAM (64 in the full and
+layout builds, 32 in the test build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - activity
+   * - 0
+     - ``o_sweep_start`` high, sweep tags latched
+   * - 1 .. ``CPS``
+     - staging reads, one channel per staging RAM per cycle
+   * - 3 .. ``CPS + 2``
+     - write phase: one channel word per staging RAM into the banks,
+       ``o_write_done`` high in cycle ``CPS + 2``
+   * - ``CPS + 4`` .. ``CPS + 3 + 16 NDM``
+     - read requests (``o_rd_valid``), 16 rounds per trial
+   * - ``CPS + 3 + 16 NDM``
+     - start condition checked for the next sweep
+
+With a batch waiting and ``i_snr_ready`` high, the next ``o_sweep_start``
+comes in cycle ``CPS + 4 + 16 NDM``, so back-to-back sweeps leave no idle
+cycle. The engines are busy (``o_busy``) from cycle 0 to cycle
+``CPS + 3 + 16 NDM``, which is ``CPS + 4 + 16 NDM`` cycles per batch and
+also the shortest sweep period.
+
+.. list-table:: Sweep length per batch at ``NDM_MAX``
+   :header-rows: 1
+
+   * - build
+     - ``NDM``
+     - busy cycles per batch
+     - occupancy at one spectrum per 6,144 cycles
+   * - full
+     - 1,024
+     - 16,452
+     - 66.9%
+   * - layout
+     - 256
+     - 4,164
+     - 16.9%
+   * - test
+     - 64
+     - 1,060
+     - 4.3%
+
+Occupancy is busy cycles over 24,576 (four spectra). The target is at
+most 70% at the full build. A plan load adds its ``NCHAN + 258`` cycles
+once per plan.
+
+Within the read part, trial ``d`` (the ``i``-th trial of the sweep) is
+requested in cycle ``CPS + 4 + 16 i + r`` for rounds ``r = 0..15``. In round
+``r`` engine ``e`` reads channel ``c = 16e + r``.
+
+Delay lines
+-----------
+
+Each bank holds 16 channels by 2,048 samples, as 512 words of four samples
+per channel. Word ``w`` of channel ``c`` holds samples ``4w .. 4w + 3`` of
+the batch stored there, oldest in the low nibble. Even words sit in one
+1024x64 RAM and odd words in another. A RAM row holds four channels, so
+word ``w`` of channel ``c`` is at row ``{w[8:1], c[3:2]}``, bits
+``16 c[1:0] + 15 .. 16 c[1:0]``.
+
+Write phase. Batch ``m`` is written to word ``m mod 512`` of every
+channel. The write pointer is a 9-bit word index that starts at 0 after
+reset and wraps.
+
+Reads. For batch ``m`` the sweep uses ``n = m mod 512``. For engine ``e``
+with delay ``D`` the window starts at
+
+.. code-block:: text
+
+   s  = (4n - D) mod 2048       (11-bit)
+   w0 = s[10:2]                 first word
+   w1 = w0 + 1 mod 512          second word
+   o  = s[1:0]                  sample offset
+
+The even RAM reads whichever of ``w0`` and ``w1`` is even, and the odd RAM
+the other, in the same cycle. When ``o = 0`` the window lies in ``w0``
+alone and only the RAM holding ``w0`` is enabled. The window is nibbles
+``o .. o + 3`` of ``{word w1, word w0}``.
+
+Read latency. A read request in cycle ``k`` (``i_rd_valid``) returns its
+windows with ``o_win_valid`` in cycle ``k + 4``: the address is
+registered, the RAM reads, its output is registered, and the 16-bit
+channel select and the window alignment are registered on ``o_win``.
+The alignment sits in ``igz_dbuf`` because ``o_win`` carries finished
+windows, so ``igz_sum`` receives nibble ``k`` of engine ``e`` as
+``x[16e + r][4m - D + k]``. ``igz_sum`` adds three cycles (group sums,
+total, accumulation), so the beat of a trial leaves in the seventh cycle
+after its round 15 request.
+
+Pointer rule. A sweep of batch ``m`` reads only words ``n - 510 .. n``
+(mod 512), so it never reads word ``n + 1``, the next one to be written,
+and the next write phase starts only after the sweep's last read. Every
+enabled read is therefore of a word written by one of the last 511
+batches and not overwritten since. This holds for every accepted plan:
+``D <= 2040`` gives ``w0 >= n - 510``, and ``o != 0`` gives ``w1 <= n``.
+The property is asserted in simulation on every enabled RAM read and
+proved with SymbiYosys.
+
+Staging
+-------
+
+Four batch slots are held in two-port RAMs, one RAM per four banks
+(``NCHAN / CPS`` RAMs), each ``4 * CPS`` words of 16 bits. A sample is
+written into its channel's word of the slot being filled, in nibble ``k``
+through the bit mask. A slot is staged when the ``last`` channel of lane
+3 is taken, and it is freed with ``o_write_done``. ``o_samp_ready`` is low
+in reset and while all four slots are staged.
+
+Plan load
+---------
+
+When the oldest staged batch carries an ``epoch`` different from the one
+``igz_dly`` last loaded, or no plan has been loaded since reset, the plan
+is loaded before that batch is swept. ``igz_dly`` copies ``NDM`` and
+``DM0`` from ``i_plan``, reads ``COEF[0 .. NCHAN-1]`` through the register
+block's port, one word per cycle, and forms ``COEF * DM0`` for every
+channel by shift-and-add, one bit of ``DM0`` per accumulator per cycle
+(256 cycles). The load takes ``NCHAN + 258`` cycles and counts as busy.
+The next sweep, the first of the new plan, runs up.
+
+The delay lines are not cleared at a plan load. Batches staged before the
+switch keep their own epoch and are swept under the old plan.
+
+Reset
+-----
+
+Reset clears the slots, the pointers, the sweep state and the loaded
+plan. It does not clear the delay lines. After reset the write pointer
+starts at word 0 again, so a window that reaches back before the first
+batch written since reset reads unrelated data. Those samples are
+undefined, and the search blanks them (largest delay plus 16 samples).
+A sample offered in the first cycle after reset ends is taken.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - unit
+     - meaning
+   * - ``o_busy``
+     - ``igz_dly``
+     - high in each cycle of a plan load, write phase or read phase
+   * - ``o_sweep``
+     - ``igz_dly``
+     - one pulse per sweep, with ``o_sweep_start``
+   * - ``o_stall``
+     - ``igz_dbuf``
+     - high in the cycle after each cycle in which a sample was offered
+       while staging was full
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dedisp``) runs the three units at the test
+build. It drives staging with random 4-bit samples and random gaps, models
+the register block's ``COEF`` port with its two-cycle latency, and
+compares every dedispersed sample with the delay formula applied to its
+own copy of the input. It also checks the DM order, the first and last
+markers and the tags of every beat, the sweep period of back-to-back
+sweeps, and the stall event cycle by cycle. A second instance at the full
+build is fed at one spectrum per 6,144 cycles with ``NDM = 1024`` and
+delays of at most 12 samples. It measures occupancy, and its output is
+checked the same way, which covers the four staging RAMs and 16 banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - how it is made
+   * - DM 0 with ``DM0 = 0``
+     - first plan, ``NDM = 16``, trial 0 has every delay 0 and aligned windows
+   * - plan switch between batches
+     - three switches, random ``COEF`` and ``DM0``, ``NDM`` of 16, 64 and 32
+   * - staging full
+     - ``i_snr_ready`` held low while the source keeps offering
+   * - back-to-back sweeps
+     - staging full, then ``i_snr_ready`` high, with starts checked
+       ``CPS + 4 + 16 NDM`` cycles apart
+   * - reset in a sweep
+     - reset during the read phase, the plan load and the write phase, each
+       followed by a sample taken in the first cycle after it
+   * - deepest delay and wrap
+     - ``NDM = 16`` with a largest delay of exactly 2,040 over 528 batches,
+       so the word pointer wraps, and a dispersed pulse whose track crosses
+       word 0
+   * - random start
+     - RAM models start random, and the simulator's random start state is used
+
+.. list-table:: Results, seed 1
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - samples checked bit-exactly
+     - 20,160 (17,572 more reach back before reset and are undefined)
+   * - whole sweeps checked at the deepest delay
+     - 14 up, 13 down
+   * - full build samples checked bit-exactly
+     - 18,824
+   * - full build busy cycles per batch
+     - 16,452
+   * - full build occupancy
+     - 66.94% (target at most 70%)
+
+The pointer rule is proved by SymbiYosys on ``igz_dbuf`` at the test build
+(``dv/formal/dbuf``). The harness models the sweep protocol of ``igz_dly``
+as assumptions (one sweep at a time, reads only after the write phase, a
+read word equal to the last batch written, every delay at most 2,040),
+and the RAMs are replaced by port models with free read data. Each
+assumption is also asserted in simulation on the side that must keep it.
+The proof uses PDR and is unbounded, so it covers the word wrap. It takes
+about four minutes. Removing the single-RAM rule for aligned windows gives
+a counterexample within seconds.

@@ -1,0 +1,7 @@
+rtl/igz_pkg.sv
+rtl/igz_ram_1p.sv
+rtl/igz_ram_2p.sv
+rtl/igz_dbuf.sv
+rtl/igz_dly.sv
+rtl/igz_sum.sv
+dv/unit/dedisp/tb_dedisp.sv

@@ -1,0 +1,336 @@
+// Sweep sequencer and per-channel delay accumulators of the dedispersion engines.
+module igz_dly
+  import igz_pkg::*;
+#(
+    parameter int unsigned NCHAN = FULL_NCHAN,
+    parameter int unsigned NDM_MAX = FULL_NDM,
+    localparam int unsigned NENG = NCHAN / CHAN_PER_BANK
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // STAGED BATCH
+    input  logic                          i_staged,
+    input  tags_t                         i_stage_tags,
+    output logic                          o_sweep_start,
+    input  logic                          i_write_done,
+    // SWEEP READS
+    output logic                          o_rd_valid,
+    output word_t                         o_rd_word,
+    output logic  [NENG-1:0][DELAY_W-1:0] o_rd_delay,
+    output side_t                         o_rd_side,
+    output tags_t                         o_sweep_tags,
+    input  logic                          i_snr_ready,
+    // PLAN
+    /* verilator lint_off UNUSEDSIGNAL */  // only NDM and DM0 are used here
+    input  plan_t                         i_plan,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          o_coef_rd_en,
+    output chan_t                         o_coef_rd_addr,
+    input  coef_t                         i_coef_rd_data,
+    // EVENTS
+    output logic                          o_busy,
+    output logic                          o_sweep
+);
+
+  localparam int unsigned BIT_W = $clog2(DM0_W);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_LOAD_COEF,
+    ST_LOAD_MULT,
+    ST_WRITE,
+    ST_READ
+  } state_e;
+
+  // ==========================================================================
+  // SEQUENCER
+  // ==========================================================================
+  state_e             state_r;
+  logic               have_plan_r;
+  logic               epoch_r;
+  dm_t                dm_last_r;  // NDM - 1
+  logic   [DM0_W-1:0] dm0_r;
+  logic               down_r;  // sweep runs from NDM - 1 down to 0
+  dm_t                dm_r;
+  round_t             round_r;
+  word_t              word_r;
+  tags_t              sweep_tags_r;
+  logic               sweep_start_r;
+  logic               coef_rd_en_r;
+  chan_t              coef_rd_addr_r;
+  logic               coef_p1_r;
+  logic               coef_p2_r;
+  chan_t              coef_addr_p1_r;
+  chan_t              coef_addr_p2_r;
+  round_t             mult_round_r;
+  logic   [BIT_W-1:0] mult_bit_r;
+  logic               need_load;
+  logic               first_dm;
+  logic               last_dm;
+  logic               last_coef;
+
+  assign need_load = !have_plan_r || (i_stage_tags.epoch != epoch_r);
+  assign first_dm  = down_r ? (dm_r == dm_last_r) : (dm_r == '0);
+  assign last_dm   = down_r ? (dm_r == '0) : (dm_r == dm_last_r);
+  assign last_coef = coef_p2_r && (coef_addr_p2_r == chan_t'(NCHAN - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= ST_IDLE;
+      have_plan_r    <= 1'b0;
+      epoch_r        <= 1'b0;
+      down_r         <= 1'b0;
+      dm_r           <= '0;
+      round_r        <= '0;
+      word_r         <= '1;
+      sweep_start_r  <= 1'b0;
+      coef_rd_en_r   <= 1'b0;
+      coef_rd_addr_r <= '0;
+      mult_round_r   <= '0;
+      mult_bit_r     <= '0;
+    end else begin
+      sweep_start_r <= 1'b0;
+      unique case (state_r)
+        ST_IDLE: begin
+          if (i_staged && need_load) begin
+            state_r        <= ST_LOAD_COEF;
+            have_plan_r    <= 1'b1;
+            epoch_r        <= i_stage_tags.epoch;
+            down_r         <= 1'b0;
+            dm_r           <= '0;
+            coef_rd_en_r   <= 1'b1;
+            coef_rd_addr_r <= '0;
+          end else if (i_staged && i_snr_ready) begin
+            state_r       <= ST_WRITE;
+            sweep_start_r <= 1'b1;
+            word_r        <= word_r + 1'b1;
+            round_r       <= '0;
+          end
+        end
+
+        ST_LOAD_COEF: begin
+          if (coef_rd_en_r) begin
+            coef_rd_en_r   <= (coef_rd_addr_r != chan_t'(NCHAN - 1));
+            coef_rd_addr_r <= coef_rd_addr_r + 1'b1;
+          end
+          if (last_coef) begin
+            state_r      <= ST_LOAD_MULT;
+            mult_round_r <= '0;
+            mult_bit_r   <= BIT_W'(DM0_W - 1);
+          end
+        end
+
+        ST_LOAD_MULT: begin
+          mult_round_r <= mult_round_r + 1'b1;
+          if (mult_round_r == round_t'(ROUNDS - 1)) begin
+            mult_bit_r <= mult_bit_r - 1'b1;
+            if (mult_bit_r == '0) begin
+              state_r <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_WRITE: begin
+          if (i_write_done) begin
+            state_r <= ST_READ;
+          end
+        end
+
+        ST_READ: begin
+          round_r <= round_r + 1'b1;
+          if (round_r == round_t'(ROUNDS - 1)) begin
+            if (last_dm) begin
+              state_r <= ST_IDLE;
+              down_r  <= !down_r;
+            end else begin
+              dm_r <= down_r ? dm_r - 1'b1 : dm_r + 1'b1;
+            end
+          end
+        end
+
+        default: begin
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Plan fields and sweep tags
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_IDLE) && i_staged && need_load) begin
+      dm_last_r <= dm_t'(i_plan.ndm - 1'b1);
+      dm0_r     <= i_plan.dm0;
+    end
+    if ((state_r == ST_IDLE) && i_staged && !need_load && i_snr_ready) begin
+      sweep_tags_r <= i_stage_tags;
+    end
+  end
+
+  // COEF read pipeline, data in the second cycle after the enable
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coef_p1_r <= 1'b0;
+      coef_p2_r <= 1'b0;
+    end else begin
+      coef_p1_r <= coef_rd_en_r;
+      coef_p2_r <= coef_p1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_addr_p1_r <= coef_rd_addr_r;
+    coef_addr_p2_r <= coef_addr_p1_r;
+  end
+
+  assign o_sweep_start = sweep_start_r;
+  assign o_sweep = sweep_start_r;
+  assign o_sweep_tags = sweep_tags_r;
+  assign o_coef_rd_en = coef_rd_en_r;
+  assign o_coef_rd_addr = coef_rd_addr_r;
+
+  // ==========================================================================
+  // ACCUMULATOR AND COEF FILES
+  // ==========================================================================
+  logic   mult_mode;
+  logic   read_mode;
+  round_t file_round;
+
+  assign mult_mode  = (state_r == ST_LOAD_MULT);
+  assign read_mode  = (state_r == ST_READ);
+  assign file_round = mult_mode ? mult_round_r : round_r;
+
+  logic  [NENG-1:0][DELAY_W-1:0] rd_delay_r;
+  acc_t  [NENG-1:0]              acc_use;
+  coef_t [NENG-1:0]              coef_use;
+
+  for (genvar e = 0; e < NENG; e++) begin : g_lane
+    coef_t               coef_file_r[ROUNDS];
+    acc_t                acc_file_r [ROUNDS];
+    acc_t                acc_cur;
+    coef_t               coef_cur;
+    acc_t                operand_a;
+    acc_t                operand_b;
+    logic                carry_in;
+    acc_t                acc_nxt;
+    logic  [DELAY_W-1:0] rounded;
+
+    assign acc_cur  = acc_file_r[file_round];
+    assign coef_cur = coef_file_r[file_round];
+
+    // One adder per lane serves both the load (Horner over DM0, MSB first)
+    // and the trial step
+    always_comb begin
+      if (mult_mode) begin
+        operand_a = (mult_bit_r == BIT_W'(DM0_W - 1)) ? '0 : {acc_cur[ACC_W-2:0], 1'b0};
+        operand_b = dm0_r[mult_bit_r] ? acc_t'(coef_cur) : '0;
+        carry_in  = 1'b0;
+      end else begin
+        operand_a = acc_cur;
+        operand_b = down_r ? ~acc_t'(coef_cur) : acc_t'(coef_cur);
+        carry_in  = down_r;
+      end
+    end
+
+    assign acc_nxt = operand_a + operand_b + acc_t'(carry_in);
+    assign rounded = acc_cur[COEF_FRAC+:DELAY_W] + DELAY_W'(acc_cur[COEF_FRAC-1]);
+
+    // The step after the sweep's last trial is skipped, so the next sweep,
+    // which runs the other way, starts on the value it needs
+    always_ff @(posedge i_clk) begin
+      if (mult_mode || (read_mode && !last_dm)) begin
+        acc_file_r[file_round] <= acc_nxt;
+      end
+      if (coef_p2_r && (coef_addr_p2_r[CHAN_W-1:ROUND_W] == (CHAN_W - ROUND_W)'(e))) begin
+        coef_file_r[coef_addr_p2_r[ROUND_W-1:0]] <= i_coef_rd_data;
+      end
+      if (read_mode) begin
+        rd_delay_r[e] <= rounded;
+      end
+    end
+
+    assign acc_use[e]  = acc_cur;
+    assign coef_use[e] = coef_cur;
+  end
+
+  // ==========================================================================
+  // READ REQUESTS
+  // ==========================================================================
+  logic  rd_valid_r;
+  side_t rd_side_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r <= read_mode;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_mode) begin
+      rd_side_r.dm       <= dm_r;
+      rd_side_r.round    <= round_r;
+      rd_side_r.first_dm <= first_dm;
+      rd_side_r.last_dm  <= last_dm;
+    end
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_word = word_r;
+  assign o_rd_delay = rd_delay_r;
+  assign o_rd_side = rd_side_r;
+  assign o_busy = (state_r != ST_IDLE) || rd_valid_r;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // Simulation-only reference product, no multiplier in the design
+  for (genvar e = 0; e < NENG; e++) begin : g_assert_lane
+    a_acc_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_mode |->
+        (acc_use[e] == acc_t'(64'(coef_use[e]) * (64'(dm0_r) + 64'(dm_r)))))
+    else $error("igz_dly: lane %0d round %0d dm %0d accumulator %0h", e, round_r, dm_r, acc_use[e]);
+
+    a_delay_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_mode |-> (32'(acc_use[e][ACC_W-1:COEF_FRAC]) + 32'(acc_use[e][COEF_FRAC-1]) + DELAY_MARGIN <= DEPTH))
+    else $error("igz_dly: lane %0d delay beyond the buffer", e);
+  end
+
+  a_sweep_needs_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_start_r |-> $past(
+      i_staged && i_snr_ready
+  ));
+
+  a_write_done_in_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_done |-> (state_r == ST_WRITE));
+
+  a_no_read_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_valid_r && sweep_start_r));
+
+  a_plan_ndm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_LOAD_COEF) |->
+      (32'(dm_last_r) + 1 <= NDM_MAX) && (dm_last_r[3:0] == 4'hF))
+  else $error("igz_dly: plan NDM %0d outside the build", 32'(dm_last_r) + 1);
+
+  a_plan_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_LOAD_COEF) || (state_r == ST_LOAD_MULT) |->
+      (i_plan.dm0 == dm0_r) && (dm_t'(i_plan.ndm - 1'b1) == dm_last_r));
+
+  a_coef_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coef_p2_r |-> !$isunknown(
+      i_coef_rd_data
+  ));
+
+  a_sweep_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_valid_r && rd_side_r.last_dm && (rd_side_r.round == round_t'(ROUNDS - 1)) |=> !rd_valid_r);
+`endif
+`endif
+
+endmodule
