@@ -1,8 +1,8 @@
 // Synchronous FIFO in flops with valid/ready on both sides.
 module igz_fifo #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 32,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter  int unsigned WIDTH   = 64,
+    parameter  int unsigned DEPTH   = 32,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
@@ -39,7 +39,7 @@ module igz_fifo #(
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      level_r <= '0;
+      level_r  <= '0;
     end else begin
       if (push) begin
         wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
@@ -64,7 +64,9 @@ module igz_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH));
   a_valid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data));
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
   a_level_tracks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (level_r == LEVEL_W'(DEPTH)) || (level_r == '0) || (wr_ptr_r != rd_ptr_r));

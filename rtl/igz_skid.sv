@@ -21,19 +21,19 @@ module igz_skid #(
   logic             accept;
   logic             out_free;
 
-  assign o_valid = out_valid_r;
-  assign o_data = out_data_r;
-  assign o_ready = i_rst_n && !skid_valid_r;
-  assign accept = i_valid && o_ready;
+  assign o_valid  = out_valid_r;
+  assign o_data   = out_data_r;
+  assign o_ready  = i_rst_n && !skid_valid_r;
+  assign accept   = i_valid && o_ready;
   assign out_free = !out_valid_r || i_ready;
 
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
       skid_valid_r <= 1'b0;
     end else if (out_free) begin
-      out_valid_r <= skid_valid_r || accept;
+      out_valid_r  <= skid_valid_r || accept;
       skid_valid_r <= 1'b0;
     end else if (accept) begin
       skid_valid_r <= 1'b1;
@@ -54,7 +54,9 @@ module igz_skid #(
 `ifndef SYNTHESIS
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data));
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
   a_skid_only_when_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
 `endif
