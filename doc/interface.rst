@@ -762,7 +762,8 @@ resynchronization, RFI excision, and the S/N noise estimate) need time, and
 the delay lines hold data from before the switch. No hit is sent to the
 clusterer for the batches whose times fall within the largest delay plus 16
 samples of the switch, nor for ``SNR_WARM`` batches after that. ``STATUS.BLANK``
-is high meanwhile and ``SNR_BLANKED`` counts them.
+is high meanwhile and ``SNR_BLANKED`` counts them. ``STATUS.BLANK`` is low
+while no plan is active.
 
 Latency
 ~~~~~~~
