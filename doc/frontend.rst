@@ -106,8 +106,7 @@ The limit on fills in a row uses a count of watchdog fills since the last
 accepted spectrum, saturating at 8,191. The watchdog may make a fill while
 that count is below ``GAP_FILL_MAX`` (values above 8 act as 8), while
 ``i_trig_pending`` is high, or, with a plan active, while the count is below
-``DECIM x (W + 8)``. This product is registered from the plan, so it follows
-a plan change one cycle late. The watchdog also waits while 32,768 or more of
+``DECIM x (W + 8)``. This product is formed from the plan in force, which the core copies from the shadow when a plan switch completes, so shadow writes and a pending plan do not change it. The watchdog also waits while 32,768 or more of
 its fills wait behind the last accepted spectrum. The watchdog is off until the first
 spectrum after reset has set ``N``.
 

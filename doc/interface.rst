@@ -325,6 +325,9 @@ Each record is two 64-bit beats on the candidate stream, with ``tlast`` on the
 second. ``tvalid`` stays high and ``tdata`` stable until ``tready``. Records
 leave in ascending order of the sample time of their best member, so their
 spectrum counters never go backward within one numbering of the source.
+Because sample time runs on through a resynchronization, every record of the
+old numbering leaves before any record of the new one, and the counters step
+back at most once per resynchronization.
 
 .. list-table:: Record beat 0
    :header-rows: 1
