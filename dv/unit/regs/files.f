@@ -1,0 +1,9 @@
+rtl/igz_pkg.sv
+rtl/igz_ram_1p.sv
+rtl/igz_regs_axil.sv
+rtl/igz_regs_cnt.sv
+rtl/igz_regs_plan.sv
+rtl/igz_regs_shadow.sv
+rtl/igz_regs.sv
+dv/unit/regs/tb_regs_env.sv
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,110 @@
+// Saturating statistics counters with a registered read port.
+module igz_regs_cnt #(
+    parameter int unsigned NCNT = 64,
+    parameter int unsigned CNT_W = 32,
+    parameter logic [NCNT-1:0] USED = '1,  // indices that hold a counter
+    localparam int unsigned INDEX_W = $clog2(NCNT)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [   NCNT-1:0] i_inc,
+    input  logic               i_clear,
+    input  logic               i_rd_en,
+    input  logic [INDEX_W-1:0] i_rd_index,
+    output logic [  CNT_W-1:0] o_rd_data
+);
+
+  logic [CNT_W-1:0] count[NCNT];
+  logic [CNT_W-1:0] rd_data_r;
+
+  // COUNTERS
+  for (genvar index = 0; index < NCNT; index++) begin : g_cnt
+    if (USED[index]) begin : g_used
+      logic [CNT_W-1:0] count_r;
+      logic [CNT_W-1:0] count_nxt;
+      logic             full;
+
+      assign full = &count_r;
+
+      // A clear meeting an increment keeps the increment
+      always_comb begin
+        if (i_clear) begin
+          count_nxt = CNT_W'(i_inc[index]);
+        end else if (i_inc[index] && !full) begin
+          count_nxt = count_r + 1'b1;
+        end else begin
+          count_nxt = count_r;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          count_r <= '0;
+        end else begin
+          count_r <= count_nxt;
+        end
+      end
+
+      assign count[index] = count_r;
+    end else begin : g_unused
+      assign count[index] = '0;
+    end
+  end
+
+  // READ PORT
+  // The read samples the counters ahead of this cycle's increments, so a
+  // read meeting an increment returns the old value.
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_data_r <= count[i_rd_index];
+    end
+  end
+
+  assign o_rd_data = rd_data_r;
+
+  // Unused indices carry no flops
+  logic unused_inc;
+  assign unused_inc = ^(i_inc & ~USED);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Checked over the whole array at module level, because Verilator 5.052
+  // mixes up $past inside generate loops.
+  logic [NCNT-1:0][CNT_W-1:0] count_all;
+
+  function automatic logic counts_follow(logic [NCNT-1:0][CNT_W-1:0] previous,
+                                         logic [NCNT-1:0][CNT_W-1:0] current, logic [NCNT-1:0] inc,
+                                         logic clear);
+    logic [CNT_W-1:0] expected;
+    counts_follow = 1'b1;
+    for (int index = 0; index < NCNT; index++) begin
+      if (!USED[index]) begin
+        expected = '0;
+      end else if (clear) begin
+        expected = CNT_W'(inc[index]);
+      end else if (inc[index] && !(&previous[index])) begin
+        expected = previous[index] + 1'b1;
+      end else begin
+        expected = previous[index];
+      end
+      if (current[index] != expected) begin
+        counts_follow = 1'b0;
+      end
+    end
+  endfunction
+
+  for (genvar index = 0; index < NCNT; index++) begin : g_count_all
+    assign count_all[index] = count[index];
+  end
+
+  // verilog_format: off
+  a_counts_follow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> counts_follow($past(count_all), count_all, $past(i_inc), $past(i_clear)))
+  else $error("igz_regs_cnt: a counter moved other than by its increment, clear or saturation");
+  a_index_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !$isunknown(i_rd_index));
+  // verilog_format: on
+`endif
+
+endmodule

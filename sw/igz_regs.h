@@ -1,0 +1,240 @@
+#ifndef IGZ_REGS_H
+#define IGZ_REGS_H
+
+#include <stdint.h>
+
+/* REGISTER OFFSETS (bytes from the block base) */
+#define IGZ_ID              0x000u
+#define IGZ_BUILD           0x004u
+#define IGZ_CTRL            0x008u
+#define IGZ_STATUS          0x00Cu
+#define IGZ_IRQ_STATUS      0x010u
+#define IGZ_IRQ_ENABLE      0x014u
+#define IGZ_MAX_DELAY       0x018u
+
+#define IGZ_PLAN_NDM        0x040u
+#define IGZ_PLAN_DM0        0x044u
+#define IGZ_PLAN_DECIM      0x048u
+#define IGZ_PLAN_NORM       0x04Cu
+#define IGZ_PLAN_DEAD       0x050u
+#define IGZ_PLAN_SK         0x054u
+#define IGZ_PLAN_SK_BOUNDS  0x058u
+#define IGZ_PLAN_RFI        0x05Cu
+#define IGZ_PLAN_SNR        0x060u
+#define IGZ_PLAN_SNR_FLOOR  0x064u
+#define IGZ_PLAN_CLUS       0x068u
+#define IGZ_PLAN_SPAN       0x06Cu
+#define IGZ_PLAN_STORM      0x070u
+#define IGZ_MASK(k)         (0x080u + 4u * (uint32_t)(k))   /* k = 0..7 */
+
+#define IGZ_FE_GAP          0x0A0u
+#define IGZ_FE_PERIOD       0x0A4u
+#define IGZ_FE_TIMEOUT      0x0A8u
+#define IGZ_FE_DST_IP       0x0ACu
+#define IGZ_FE_DST_PORT     0x0B0u
+
+#define IGZ_DEAD(k)         (0x0C0u + 4u * (uint32_t)(k))   /* k = 0..7 */
+#define IGZ_SKFLAG(k)       (0x0E0u + 4u * (uint32_t)(k))   /* k = 0..7 */
+#define IGZ_CNT(i)          (0x100u + 4u * (uint32_t)(i))   /* i = 0..63 */
+#define IGZ_COEF(c)         (0x400u + 4u * (uint32_t)(c))   /* c = 0..255 */
+
+#define IGZ_NUM_MASK_WORDS  8u
+#define IGZ_NUM_COUNTERS    64u
+#define IGZ_NUM_COEF        256u
+
+/* AXI4-LITE RESPONSES */
+#define IGZ_RESP_OKAY       0u
+#define IGZ_RESP_SLVERR     2u   /* shadow plan write or APPLY while busy */
+#define IGZ_RESP_DECERR     3u   /* address outside the map */
+
+/* ID AND BUILD */
+#define IGZ_ID_VALUE            0x49475A46u   /* "IGZF" */
+#define IGZ_BUILD_NCHAN_SHIFT   0u
+#define IGZ_BUILD_NCHAN_MASK    0x0000FFFFu
+#define IGZ_BUILD_NDM_MAX_SHIFT 16u
+#define IGZ_BUILD_NDM_MAX_MASK  0xFFFF0000u
+
+/* CTRL (write only, reads zero) */
+#define IGZ_CTRL_APPLY      (1u << 0)
+#define IGZ_CTRL_CNT_CLEAR  (1u << 1)
+
+/* STATUS */
+#define IGZ_STATUS_BUSY         (1u << 0)
+#define IGZ_STATUS_PENDING      (1u << 1)
+#define IGZ_STATUS_PLAN_ERR     (1u << 2)
+#define IGZ_STATUS_ACTIVE       (1u << 3)
+#define IGZ_STATUS_CAUSE_SHIFT  4u
+#define IGZ_STATUS_CAUSE_MASK   0x000000F0u
+#define IGZ_STATUS_EPOCH        (1u << 8)
+#define IGZ_STATUS_STORM        (1u << 9)
+#define IGZ_STATUS_BLANK        (1u << 10)
+
+/* Causes of a refused plan, in STATUS.CAUSE, checked in the order
+   DECIM, NDM, NORM, SK, WINDOW, DELAY */
+#define IGZ_CAUSE_NONE      0u
+#define IGZ_CAUSE_DELAY     1u
+#define IGZ_CAUSE_DECIM     2u
+#define IGZ_CAUSE_NDM       3u
+#define IGZ_CAUSE_SK        4u
+#define IGZ_CAUSE_NORM      5u
+#define IGZ_CAUSE_WINDOW    6u
+
+/* INTERRUPTS (IRQ_STATUS is write-one-to-clear, IRQ_ENABLE read-write) */
+#define IGZ_IRQ_PLAN_APPLIED    (1u << 0)
+#define IGZ_IRQ_PLAN_ERROR      (1u << 1)
+#define IGZ_IRQ_STORM_START     (1u << 2)
+#define IGZ_IRQ_STORM_END       (1u << 3)
+#define IGZ_IRQ_CAND_OVERFLOW   (1u << 4)
+#define IGZ_IRQ_RESYNC          (1u << 5)
+#define IGZ_IRQ_CAND_AVAIL      (1u << 6)
+#define IGZ_IRQ_ALL             0x0000007Fu
+
+/* MAX_DELAY */
+#define IGZ_MAX_DELAY_MASK      0x0000FFFFu   /* saturates at 0xFFFF */
+
+/* PLAN FIELDS */
+#define IGZ_PLAN_NDM_MASK               0x000007FFu
+#define IGZ_PLAN_DM0_MASK               0x0000FFFFu
+#define IGZ_PLAN_DECIM_MASK             0x0000000Fu
+
+#define IGZ_PLAN_NORM_SHIFT_SHIFT       0u
+#define IGZ_PLAN_NORM_SHIFT_MASK        0x0000000Fu
+#define IGZ_PLAN_NORM_GAIN_SHIFT        16u           /* unsigned 4.12 */
+#define IGZ_PLAN_NORM_GAIN_MASK         0xFFFF0000u
+
+#define IGZ_PLAN_DEAD_FLOOR_SHIFT       0u
+#define IGZ_PLAN_DEAD_FLOOR_MASK        0x0000FFFFu
+#define IGZ_PLAN_DEAD_SPECTRA_SHIFT     16u
+#define IGZ_PLAN_DEAD_SPECTRA_MASK      0xFFFF0000u
+
+#define IGZ_PLAN_SK_LOG2M_SHIFT         0u
+#define IGZ_PLAN_SK_LOG2M_MASK          0x0000000Fu
+#define IGZ_PLAN_SK_EN                  (1u << 8)
+
+#define IGZ_PLAN_SK_LO_SHIFT            0u            /* unsigned 4.12 */
+#define IGZ_PLAN_SK_LO_MASK             0x0000FFFFu
+#define IGZ_PLAN_SK_HI_SHIFT            16u           /* unsigned 4.12 */
+#define IGZ_PLAN_SK_HI_MASK             0xFFFF0000u
+
+#define IGZ_PLAN_RFI_ZERODM_EN          (1u << 0)
+#define IGZ_PLAN_RFI_IMPULSE_EN         (1u << 1)
+#define IGZ_PLAN_RFI_IMPULSE_THRESH_SHIFT 8u          /* unsigned 4.4 */
+#define IGZ_PLAN_RFI_IMPULSE_THRESH_MASK  0x0000FF00u
+
+#define IGZ_PLAN_SNR_THR_SHIFT          0u            /* unsigned 8.8 */
+#define IGZ_PLAN_SNR_THR_MASK           0x0000FFFFu
+#define IGZ_PLAN_SNR_WARM_SHIFT         16u           /* batches */
+#define IGZ_PLAN_SNR_WARM_MASK          0x00FF0000u
+
+#define IGZ_PLAN_SNR_FLOOR_MASK         0x0000FFFFu
+
+#define IGZ_PLAN_CLUS_W_SHIFT           0u            /* samples */
+#define IGZ_PLAN_CLUS_W_MASK            0x000000FFu
+#define IGZ_PLAN_CLUS_DMWIN_SHIFT       16u           /* trials */
+#define IGZ_PLAN_CLUS_DMWIN_MASK        0x03FF0000u
+
+#define IGZ_PLAN_SPAN_MAX_MASK          0x0000FFFFu   /* samples */
+
+#define IGZ_PLAN_STORM_HITS_SHIFT       0u
+#define IGZ_PLAN_STORM_HITS_MASK        0x0000FFFFu
+#define IGZ_PLAN_STORM_BATCHES_SHIFT    16u
+#define IGZ_PLAN_STORM_BATCHES_MASK     0x00FF0000u
+
+/* Limits checked on APPLY */
+#define IGZ_DECIM_MIN           1u
+#define IGZ_DECIM_MAX           8u
+#define IGZ_NDM_STEP            16u
+#define IGZ_NORM_SHIFT_MIN      1u
+#define IGZ_NORM_SHIFT_MAX      12u
+#define IGZ_SK_LOG2M_MIN        4u
+#define IGZ_SK_LOG2M_MAX        8u
+#define IGZ_DELAY_LINE          2048u
+#define IGZ_DELAY_MARGIN        8u
+
+/* COEF, unsigned 8.16 samples per DM step */
+#define IGZ_COEF_MASK           0x00FFFFFFu
+#define IGZ_COEF_FRAC_BITS      16u
+
+/* FRONT-END SETTINGS (act at once) */
+#define IGZ_FE_GAP_FILL_MAX_SHIFT   0u    /* values above 8 act as 8 */
+#define IGZ_FE_GAP_FILL_MAX_MASK    0x0000000Fu
+#define IGZ_FE_RESYNC_RUN_SHIFT     8u    /* 0 acts as 1 */
+#define IGZ_FE_RESYNC_RUN_MASK      0x00000F00u
+#define IGZ_FE_PERIOD_MASK          0x00FFFFFFu   /* cycles, 0 turns the watchdog off */
+#define IGZ_FE_TIMEOUT_MASK         0x00FFFFFFu   /* cycles */
+#define IGZ_FE_DST_PORT_MASK        0x0000FFFFu
+
+/* RESET VALUES */
+#define IGZ_RESET_PLAN_NDM          0x00000000u
+#define IGZ_RESET_PLAN_DM0          0x00000000u
+#define IGZ_RESET_PLAN_DECIM        0x00000001u
+#define IGZ_RESET_PLAN_NORM         0x30000006u
+#define IGZ_RESET_PLAN_DEAD         0x01000000u
+#define IGZ_RESET_PLAN_SK           0x00000008u
+#define IGZ_RESET_PLAN_SK_BOUNDS    0xFFFF0000u
+#define IGZ_RESET_PLAN_RFI          0x00000000u
+#define IGZ_RESET_PLAN_SNR          0x00040800u
+#define IGZ_RESET_PLAN_SNR_FLOOR    0x00000001u
+#define IGZ_RESET_PLAN_CLUS         0x00040008u
+#define IGZ_RESET_PLAN_SPAN         0x00000100u
+#define IGZ_RESET_PLAN_STORM        0x00040040u
+#define IGZ_RESET_FE_GAP            0x00000108u
+
+/* COUNTER INDICES (read at IGZ_CNT(i), 32 bits, saturating) */
+enum igz_counter {
+    IGZ_CNT_FE_SPECTRA      = 0,
+    IGZ_CNT_FE_SHORT        = 1,
+    IGZ_CNT_FE_LONG         = 2,
+    IGZ_CNT_FE_LATE         = 3,
+    IGZ_CNT_FE_GAP_FILL     = 4,
+    IGZ_CNT_FE_TIMEOUT_FILL = 5,
+    IGZ_CNT_FE_RESYNC       = 6,
+    IGZ_CNT_FE_STRAY        = 7,
+    IGZ_CNT_PKT_FRAMES      = 8,
+    IGZ_CNT_PKT_MAC_ERR     = 9,
+    IGZ_CNT_PKT_ETHERTYPE   = 10,
+    IGZ_CNT_PKT_IP_HDR      = 11,
+    IGZ_CNT_PKT_FRAGMENT    = 12,
+    IGZ_CNT_PKT_IP_CSUM     = 13,
+    IGZ_CNT_PKT_PROTO       = 14,
+    IGZ_CNT_PKT_DST         = 15,
+    IGZ_CNT_PKT_LENGTH      = 16,
+    IGZ_CNT_PKT_PAYLOAD     = 17,
+    IGZ_CNT_PKT_FULL        = 18,
+    IGZ_CNT_NORM_SPECTRA    = 20,
+    IGZ_CNT_NORM_CLIP       = 21,
+    IGZ_CNT_NORM_DEAD       = 22,
+    IGZ_CNT_NORM_IDLE_DROP  = 23,
+    IGZ_CNT_RFI_SK_FLAG     = 24,
+    IGZ_CNT_RFI_IMPULSE     = 25,
+    IGZ_CNT_DD_SWEEPS       = 28,
+    IGZ_CNT_DD_BUSY         = 29,
+    IGZ_CNT_DD_STALL        = 30,
+    IGZ_CNT_CYCLES          = 31,
+    IGZ_CNT_SNR_HITS        = 32,
+    IGZ_CNT_SNR_BLANKED     = 33,
+    IGZ_CNT_CL_CLUSTERS     = 36,
+    IGZ_CNT_CL_TRIGGERS     = 37,
+    IGZ_CNT_CL_RECORDS      = 38,
+    IGZ_CNT_CL_TRUNCATED    = 39,
+    IGZ_CNT_CL_QUEUE_DROP   = 40,
+    IGZ_CNT_CL_FIFO_DROP    = 41,
+    IGZ_CNT_CL_STORMS       = 42,
+    IGZ_CNT_CL_STORM_HITS   = 43,
+    IGZ_CNT_REG_REFUSED     = 44,
+    IGZ_CNT_PLAN_APPLIED    = 45,
+    IGZ_CNT_PLAN_REFUSED    = 46
+};
+
+/* HELPERS */
+#define IGZ_FIELD_GET(reg, name)  (((reg) & name##_MASK) >> name##_SHIFT)
+#define IGZ_FIELD_PREP(name, val) (((uint32_t)(val) << name##_SHIFT) & name##_MASK)
+
+/* Largest delay of a plan as validation forms it, for a host-side check */
+static inline uint32_t igz_largest_delay(uint32_t coef_max, uint32_t dm0, uint32_t ndm)
+{
+    uint64_t last = (dm0 + ndm == 0u) ? 0u : (uint64_t)dm0 + ndm - 1u;
+    return (uint32_t)(((uint64_t)coef_max * last + (1u << 15)) >> IGZ_COEF_FRAC_BITS);
+}
+
+#endif /* IGZ_REGS_H */
