@@ -391,8 +391,23 @@ The AXI4-Lite slave has one outstanding read and one outstanding write. A
 write needs its address and data beats, which may come in either order, and
 its response completes before the next write is taken. Responses are OKAY
 (0), SLVERR (2) for a write refused while the plan is busy, and DECERR (3) for
-an address outside the map. Reads of unused bits return zero. Writes obey the
-byte strobes. Writes to read-only registers are ignored with OKAY.
+an address outside the map. Reads of unused bits return zero, and a DECERR
+read returns zero. Writes obey the byte strobes. Writes to read-only
+registers are ignored with OKAY. The two low address bits are ignored.
+
+Access timing. A read samples its register in the cycle after the AR
+handshake, and ``rvalid`` follows three cycles after AR (later for ``COEF``,
+whose RAM port may be busy). A write takes effect in the cycle after the
+later of its AW and W beats is taken (a ``COEF`` write waits for the RAM
+port), and ``bvalid`` rises in the cycle after that. "The same cycle" in
+*Concurrent requests* means these sampling and effect cycles. An event counts
+in the cycle it is signalled inside the block, and ``o_irq`` rises in the
+cycle after the event that sets its status bit.
+
+``GAP_FILL_MAX`` and ``RESYNC_RUN`` read back as written, and the front end
+uses the clamped values given below. A write of ``CTRL`` without ``wstrb[0]``
+neither applies nor clears. While ``BUSY``, every write to the plan,
+``MASK`` and ``COEF`` ranges is refused, words above ``NCHAN`` included.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -738,7 +753,10 @@ first failing cause in this order, if:
      - 1
      - largest delay + 8 > 2,048
 
-A refused plan clears ``BUSY``, sets ``PLAN_ERR`` with ``CAUSE``, counts in
+Validation scans all ``NCHAN`` words and takes about ``NCHAN + 23`` cycles.
+``MAX_DELAY`` is updated by every validation, refused ones included (a
+``DM0 + NDM`` of zero gives 0). A refused plan clears ``BUSY``, sets
+``PLAN_ERR`` with ``CAUSE``, counts in
 ``PLAN_REFUSED`` and raises ``IRQ_PLAN_ERROR``. ``PLAN_ERR`` and ``CAUSE``
 stay until the next APPLY is taken. The active plan is unchanged.
 
