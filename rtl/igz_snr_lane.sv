@@ -176,14 +176,21 @@ module igz_snr_lane
   assign take = hit4_r && ((width4_r == '0) || !best_valid_r || (snr4_r > best_snr_r));
 
   always_ff @(posedge i_clk) begin
-    if (valid4_r) begin
+    if (!i_rst_n) begin
+      best_valid_r <= 1'b0;
+    end else if (valid4_r) begin
       if (take) begin
         best_valid_r <= 1'b1;
-        best_width_r <= width4_r;
-        best_snr_r   <= snr4_r;
       end else if (width4_r == '0) begin
         best_valid_r <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid4_r && take) begin
+      best_width_r <= width4_r;
+      best_snr_r   <= snr4_r;
     end
   end
 
