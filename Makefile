@@ -1,0 +1,72 @@
+# Iguazu-FRB build and test entry points
+
+VARIANT ?= stream
+BUILD   ?= test
+SEED    ?= 1
+TEST    ?=
+JOBS    ?= $(shell nproc)
+PYTHON  ?= python3
+
+include tools/tools.mk
+
+TOP_stream := igz_frb_stream
+TOP_pkt    := igz_frb_pkt
+TOP        := $(TOP_$(VARIANT))
+FILES      := rtl/$(TOP).f
+
+PARAMS_full   := NCHAN=256 NDM_MAX=1024
+PARAMS_layout := NCHAN=64 NDM_MAX=256
+PARAMS_test   := NCHAN=32 NDM_MAX=64
+BUILDS        := full layout test
+
+.PHONY: all test lint elab formal model synth pnr mutants clean
+
+all: lint test elab
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" \
+	    --variant $(VARIANT) --jobs $(JOBS) $(if $(TEST),--test $(TEST))
+
+# LINT, every shipped build
+lint:
+	@set -e; for build in $(BUILDS); do \
+	    case $$build in full) p="$(PARAMS_full)";; layout) p="$(PARAMS_layout)";; *) p="$(PARAMS_test)";; esac; \
+	    gp=""; for kv in $$p; do gp="$$gp -G$$kv"; done; \
+	    echo "lint $(TOP) $$build"; \
+	    verilator --lint-only -Wall -Wno-MULTITOP --top-module $(TOP) $$gp -f $(FILES); \
+	    slang --top $(TOP) $$gp -f $(FILES) -q; \
+	done
+
+# ELABORATION: no latch, loop, undriven or multiply driven net
+elab:
+	@set -e; for build in $(BUILDS); do \
+	    case $$build in full) p="$(PARAMS_full)";; layout) p="$(PARAMS_layout)";; *) p="$(PARAMS_test)";; esac; \
+	    gp=""; for kv in $$p; do gp="$$gp -G $$kv"; done; \
+	    echo "elab $(TOP) $$build"; \
+	    $(ELAB_RUN) --top $(TOP) $$gp -f $(FILES); \
+	done
+
+# FORMAL PROOFS
+formal:
+	@set -e; for job in dv/formal/*/*.sby; do \
+	    echo "prove $$job"; \
+	    sby -f -d build/formal/$$(basename $$job .sby) $$job; \
+	done
+
+# MODEL TARGETS
+model:
+	PYTHONPATH=dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+# FULL-SIZE SYNTHESIS
+synth:
+	mkdir -p build/synth
+	$(call SYNTH_RUN,$(TOP),$(FILES),$(PARAMS_full),build/synth/$(TOP)_full.v) \
+	    2>&1 | tee build/synth/$(TOP)_full.log
+
+clean:
+	rm -rf build
+
+# PLANTED FAULTS, each on a copy of the RTL
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" --jobs $(JOBS)

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Applies each planted fault of the table to a copy of the RTL and runs its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = Path(__file__).resolve().parent
+
+# A compile error names a source line and the word error in lower case; a failing
+# check at run time does not.
+BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
+
+
+def read_rows():
+    rows = []
+    for line in (HERE / "mutants.tsv").read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        ident, name, number, kind, old, new, test = line.split("\t")
+        rows.append(dict(id=ident, file=name, line=int(number), kind=kind, old=old, new=new,
+                         test=test))
+    return rows
+
+
+def read_pairs(path):
+    out = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, rest = line.partition(" ")
+                out[key] = rest.strip()
+    return out
+
+
+def run_row(row, args):
+    work = ROOT / "build/mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "dv").symlink_to(ROOT / "dv")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    current = lines[row["line"] - 1]
+    if current.strip() != row["old"]:
+        return row, "line gone"
+    indent = current[: len(current) - len(current.lstrip())]
+    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "--root", str(work), "--sim", args.sim,
+           "--random-start", args.random_start, "--test", row["test"], "--jobs", "1",
+           "--known", "/dev/null", "--out", str(work / "tests")]
+    proc = subprocess.run(cmd, capture_output=True, text=True)
+    log = work / "tests" / f"{row['test']}.log"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if proc.returncode == 0:
+        return row, "SURVIVED"
+    if BUILD_ERROR.search(text):
+        return row, "build error"
+    return row, "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--random-start", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    enabled = set(read_pairs(HERE / "enabled.txt"))
+    waived = read_pairs(HERE / "waived.txt")
+    rows = [row for row in read_rows() if row["test"] in enabled]
+    if not rows:
+        print("no planted fault has an enabled test")
+        print("0 passed, 1 failed")
+        return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, state in pool.map(lambda r: run_row(r, args), rows):
+            note = ""
+            if state == "SURVIVED" and row["id"] in waived:
+                state, note = "waived", waived[row["id"]]
+            print(f"{row['id']:>3} {state:12s} {row['file']}:{row['line']} {row['test']} {note}",
+                  flush=True)
+            results.append(state)
+
+    killed = results.count("killed") + results.count("waived")
+    failed = len(results) - killed
+    if results.count("waived") > 2:
+        print("more than two waived survivors")
+        failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
