@@ -17,12 +17,11 @@ SRAM_MACROS       = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_
                     RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_1024x16_c2_bm_bist \
                     RM_IHPSG13_2P_1024x32_c2_bm_bist
 SRAM_SLOW_LIBS    = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
-SRAM_VERILOG      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/verilog/$(m).v)
 
-# Synthesis of one build: $(1) top, $(2) file list, $(3) parameters, $(4) netlist
-SYNTH_RUN = gatesyn --top $(1) -f $(2) $(foreach p,$(3),-G $(p)) -D IGZ_SRAM_MACROS \
-            $(foreach m,$(SRAM_MACROS),--blackbox $(m)) $(SRAM_VERILOG) \
-            --lib $(STD_SLOW_LIB) $(foreach l,$(SRAM_SLOW_LIBS),--lib $(l)) \
-            --lef $(STD_TECH_LEF) --lef $(STD_CELL_LEF) \
-            --sdc syn/igz_frb.sdc --same-polarity --threads $(JOBS) -o $(4)
 
+# Synthesis of one build: $(1) top, $(2) file list, $(3) parameters, $(4) netlist.
+# The reports go to the folder named like the netlist without its suffix.
+SYNTH_RUN = SYNTH_LIBS="$(STD_SLOW_LIB) $(SRAM_SLOW_LIBS)" \
+            SYNTH_LEFS="$(STD_TECH_LEF) $(STD_CELL_LEF)" \
+            SYNTH_SDC=syn/igz_frb.sdc SYNTH_THREADS=$(JOBS) \
+            gatesyn tools/synth.tcl $(1) $(2) $(4) $(basename $(4)) $(3)
