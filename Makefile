@@ -9,6 +9,9 @@ PYTHON  ?= python3
 
 include tools/tools.mk
 
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 TOP_stream := igz_frb_stream
 TOP_pkt    := igz_frb_pkt
 TOP        := $(TOP_$(VARIANT))
