@@ -157,12 +157,25 @@ The new entry depends on the age before the update:
    age 0 or 1:
       mean' = gmean
       dev'  = gdev
-   age 2 or more:
+   age 2 or more, and 1 <= over <= 32:
+      mean' = mean
+      dev'  = dev
+   age 2 or more otherwise:
       r     = min(6, floor(log2(age)))
       mean' = mean + ((gmean - mean + 2^(r-1)) >> r)
       dev'  = dev  + ((gdev  - dev  + 2^(r-1)) >> r)
 
    age' = min(64, age + 1)
+
+where ``over`` is the number of the group's 64 values at that width with
+``diff > thr_sigma`` (the hit comparison alone, whatever the floor and the
+blanking). A group that holds a pulse therefore leaves its entry unchanged
+at that width, so the pulse cannot raise the deviation it is scored
+against. When more than half of the values pass, the level itself has moved
+(RFI or a gain step), and the update goes ahead so the estimate can follow.
+The age advances in every case. Every entry field, ``thr_sigma``, ``recip``
+and ``shift`` included, is written back with the values it held when the
+update is skipped.
 
 The first group after a statistics restart sets the mean, the second sets
 the deviation about that mean, and the weight then falls with the age

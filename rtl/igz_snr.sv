@@ -35,6 +35,8 @@ module igz_snr
   localparam int unsigned DIFF_W = MEAN_W + 2;
   localparam int unsigned SUM_W = DIFF_W + 6;  // 64 values
   localparam int unsigned ABS_W = DIFF_W + 5;
+  localparam int unsigned GROUP_VALUES = DM_PER_GROUP * LANES;
+  localparam int unsigned OVER_W = $clog2(GROUP_VALUES + 1);
   localparam int unsigned ROW_W = MEAN_W + DEV_W + THRS_W + RECIP_W + SHIFT_W;
   localparam int unsigned STAT_ADDR_W = WIDTH_CODE_W + GROUP_W;
   localparam int unsigned SLOT_W = 3;
@@ -394,6 +396,7 @@ module igz_snr
   // ==========================================================================
   diff_t                    clip2     [LANES];
   logic  [      DIFF_W-1:0] mag2      [LANES];
+  logic  [       LANES-1:0] above2;
   logic                     best_valid[LANES];
   logic  [WIDTH_CODE_W-1:0] best_width[LANES];
   logic  [       SNR_W-1:0] best_snr  [LANES];
@@ -419,6 +422,7 @@ module igz_snr
         .i_hit_en    (ok0_r),
         .o_clip      (clip2[k]),
         .o_mag       (mag2[k]),
+        .o_above     (above2[k]),
         .o_best_valid(best_valid[k]),
         .o_best_width(best_width[k]),
         .o_best_snr  (best_snr[k])
@@ -428,18 +432,21 @@ module igz_snr
   // ==========================================================================
   // ACCUMULATE
   // ==========================================================================
-  stage_t                  stage1_r;
-  stage_t                  stage2_r;
-  logic                    final3_r;  // last width of a DM
-  logic                    last3_r;  // last width of a group's last DM
-  logic                    final4_r;
-  logic                    best_final_r;  // the best of every lane is complete
-  logic signed [SUM_W-1:0] acc_sum_r                                           [WIDTHS];
-  logic        [ABS_W-1:0] acc_abs_r                                           [WIDTHS];
-  logic signed [SUM_W-1:0] lane_sum;
-  logic        [ABS_W-1:0] lane_abs;
-  logic signed [SUM_W-1:0] acc_sum_sel;
-  logic        [ABS_W-1:0] acc_abs_sel;
+  stage_t                   stage1_r;
+  stage_t                   stage2_r;
+  logic                     final3_r;  // last width of a DM
+  logic                     last3_r;  // last width of a group's last DM
+  logic                     final4_r;
+  logic                     best_final_r;  // the best of every lane is complete
+  logic signed [ SUM_W-1:0] acc_sum_r                                           [WIDTHS];
+  logic        [ ABS_W-1:0] acc_abs_r                                           [WIDTHS];
+  logic        [OVER_W-1:0] acc_over_r                                          [WIDTHS];
+  logic signed [ SUM_W-1:0] lane_sum;
+  logic        [ ABS_W-1:0] lane_abs;
+  logic        [OVER_W-1:0] lane_over;
+  logic signed [ SUM_W-1:0] acc_sum_sel;
+  logic        [ ABS_W-1:0] acc_abs_sel;
+  logic        [OVER_W-1:0] acc_over_sel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,21 +468,25 @@ module igz_snr
   end
 
   always_comb begin
-    lane_sum = '0;
-    lane_abs = '0;
+    lane_sum  = '0;
+    lane_abs  = '0;
+    lane_over = '0;
     for (int k = 0; k < LANES; k++) begin
-      lane_sum = lane_sum + SUM_W'(clip2[k]);
-      lane_abs = lane_abs + ABS_W'(mag2[k]);
+      lane_sum  = lane_sum + SUM_W'(clip2[k]);
+      lane_abs  = lane_abs + ABS_W'(mag2[k]);
+      lane_over = lane_over + OVER_W'(above2[k]);
     end
   end
 
   always_comb begin
-    acc_sum_sel = '0;
-    acc_abs_sel = '0;
+    acc_sum_sel  = '0;
+    acc_abs_sel  = '0;
+    acc_over_sel = '0;
     for (int w = 0; w < WIDTHS; w++) begin
       if (stage2_r.width == WIDTH_CODE_W'(w) && !stage2_r.group_first) begin
-        acc_sum_sel = acc_sum_r[w];
-        acc_abs_sel = acc_abs_r[w];
+        acc_sum_sel  = acc_sum_r[w];
+        acc_abs_sel  = acc_abs_r[w];
+        acc_over_sel = acc_over_r[w];
       end
     end
   end
@@ -483,8 +494,9 @@ module igz_snr
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < WIDTHS; w++) begin
       if (stage2_r.valid && stage2_r.width == WIDTH_CODE_W'(w)) begin
-        acc_sum_r[w] <= acc_sum_sel + lane_sum;
-        acc_abs_r[w] <= acc_abs_sel + lane_abs;
+        acc_sum_r[w]  <= acc_sum_sel + lane_sum;
+        acc_abs_r[w]  <= acc_abs_sel + lane_abs;
+        acc_over_r[w] <= acc_over_sel + lane_over;
       end
     end
   end
@@ -505,14 +517,16 @@ module igz_snr
 
   for (genvar w = 0; w < WIDTHS; w++) begin : g_upd
     igz_snr_upd #(
-        .SUM_W  (SUM_W),
-        .ABS_W  (ABS_W),
-        .MEAN_W (MEAN_W),
-        .DEV_W  (DEV_W),
-        .THRS_W (THRS_W),
-        .RECIP_W(RECIP_W),
-        .SHIFT_W(SHIFT_W),
-        .AGE_W  (AGE_W)
+        .SUM_W   (SUM_W),
+        .ABS_W   (ABS_W),
+        .MEAN_W  (MEAN_W),
+        .DEV_W   (DEV_W),
+        .THRS_W  (THRS_W),
+        .RECIP_W (RECIP_W),
+        .SHIFT_W (SHIFT_W),
+        .AGE_W   (AGE_W),
+        .OVER_W  (OVER_W),
+        .HELD_MAX(GROUP_VALUES / 2)
     ) u_upd (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -524,6 +538,7 @@ module igz_snr
         .i_sum      (acc_sum_r[w]),
         .i_abs      (acc_abs_r[w]),
         .i_thr      (thr_r),
+        .i_over     (acc_over_r[w]),
         .o_busy     (upd_busy[w]),
         .o_done     (upd_done[w]),
         .o_mean     (wb_entry[w].mean),

@@ -22,6 +22,7 @@ module igz_snr_lane
     input  logic                           i_hit_en,      // entry and batch may give hits
     output logic signed [      DIFF_W-1:0] o_clip,        // two cycles after i_valid
     output logic        [      DIFF_W-1:0] o_mag,
+    output logic                           o_above,       // over the threshold, hit or not
     output logic                           o_best_valid,  // five cycles after i_valid
     output logic        [WIDTH_CODE_W-1:0] o_best_width,
     output logic        [       SNR_W-1:0] o_best_snr
@@ -109,6 +110,7 @@ module igz_snr_lane
   logic  [   PP_W-1:0] pp_lo2_r;
   logic  [   PP_W-1:0] pp_hi2_r;
   logic  [SHIFT_W-1:0] shift2_r;
+  logic                above2_r;
   logic                hit2_r;
 
   // Noise updates see every value clipped to three deviations either side
@@ -129,11 +131,13 @@ module igz_snr_lane
     pp_lo2_r <= PP_W'(dpos) * PP_W'(recip1_r[HALF_W-1:0]);
     pp_hi2_r <= PP_W'(dpos) * PP_W'(recip1_r[RECIP_W-1:HALF_W]);
     shift2_r <= shift1_r;
+    above2_r <= above1_r;
     hit2_r   <= hit_en1_r && above1_r;
   end
 
-  assign o_clip = clip2_r;
-  assign o_mag  = mag2_r;
+  assign o_clip  = clip2_r;
+  assign o_mag   = mag2_r;
+  assign o_above = above2_r;
 
   // ==========================================================================
   // PRODUCT (S3)

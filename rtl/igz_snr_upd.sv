@@ -2,14 +2,16 @@
 module igz_snr_upd
   import igz_pkg::*;
 #(
-    parameter int unsigned SUM_W   = 29,
-    parameter int unsigned ABS_W   = 28,
-    parameter int unsigned MEAN_W  = 22,
-    parameter int unsigned DEV_W   = 22,
-    parameter int unsigned THRS_W  = 23,
-    parameter int unsigned RECIP_W = 16,
-    parameter int unsigned SHIFT_W = 5,
-    parameter int unsigned AGE_W   = 3
+    parameter int unsigned SUM_W    = 29,
+    parameter int unsigned ABS_W    = 28,
+    parameter int unsigned MEAN_W   = 22,
+    parameter int unsigned DEV_W    = 22,
+    parameter int unsigned THRS_W   = 23,
+    parameter int unsigned RECIP_W  = 16,
+    parameter int unsigned SHIFT_W  = 5,
+    parameter int unsigned AGE_W    = 3,
+    parameter int unsigned OVER_W   = 7,
+    parameter int unsigned HELD_MAX = 32
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -21,6 +23,7 @@ module igz_snr_upd
     input  logic signed [  SUM_W-1:0] i_sum,
     input  logic        [  ABS_W-1:0] i_abs,
     input  logic        [  SNR_W-1:0] i_thr,
+    input  logic        [ OVER_W-1:0] i_over,       // values over the threshold
     output logic                      o_busy,
     output logic                      o_done,
     output logic signed [ MEAN_W-1:0] o_mean,
@@ -101,6 +104,8 @@ module igz_snr_upd
   logic signed [MEAN_W-1:0] gmean_r;
   logic        [ DEV_W-1:0] gmad_r;
   logic                     blend_r;
+  logic                     hold_nxt;
+  logic                     hold_r;
   logic        [RATE_W-1:0] rate_r;
   logic signed [MEAN_W-1:0] mean_r;
   logic        [ DEV_W-1:0] dev_r;
@@ -127,11 +132,17 @@ module igz_snr_upd
     gmad_nxt  = DEV_W'(abs_round >> 6);
   end
 
+  // Keep the entry when one to half of the values pass the threshold, because
+  // they are a pulse that must not feed its own threshold. Over half of them
+  // mean the level has moved, and the update goes ahead.
+  assign hold_nxt = (i_age >= AGE_W'(2)) && (i_over != '0) && (i_over <= OVER_W'(HELD_MAX));
+
   always_ff @(posedge i_clk) begin
     if (i_start && state_r == ST_IDLE) begin
       gmean_r <= MEAN_W'(gmean_nxt);
       gmad_r  <= gmad_nxt;
       blend_r <= (i_age >= AGE_W'(2));
+      hold_r  <= hold_nxt;
       rate_r  <= age_rate;
       mean_r  <= i_mean;
       dev_r   <= i_dev;
@@ -176,8 +187,19 @@ module igz_snr_upd
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_BLEND) begin
-      mean_new_r <= blend_r ? MEAN_W'(mean_nxt) : gmean_r;
-      dev_new_r  <= blend_r ? DEV_W'(dev_nxt) : gdev;
+      // A held entry recomputes its threshold and reciprocal from the same
+      // deviation. SNR_THR only changes with a new epoch, which restarts the
+      // statistics, so they come out equal to the stored fields.
+      if (hold_r) begin
+        mean_new_r <= mean_r;
+        dev_new_r  <= dev_r;
+      end else if (blend_r) begin
+        mean_new_r <= MEAN_W'(mean_nxt);
+        dev_new_r  <= DEV_W'(dev_nxt);
+      end else begin
+        mean_new_r <= gmean_r;
+        dev_new_r  <= gdev;
+      end
     end
   end
 

@@ -52,6 +52,7 @@ package snr_ref_pkg;
     int cur_age;
     longint acc_sum[WIDTHS];
     longint acc_abs[WIDTHS];
+    int acc_over[WIDTHS];  // values with diff over thr_sigma
     bit acc_known[WIDTHS];
     int pos;
 
@@ -71,6 +72,13 @@ package snr_ref_pkg;
     out_item_t out_q[$];
     int blanked_batches;
     bit unknown_live;  // a live value depended on unknown data
+
+    // Group updates by rule, counted where the count over the threshold is known
+    int held_updates;
+    int moved_updates;  // age 2 or more, over half of the values over
+    int young_updates;  // age 0 or 1, some values over
+    int half_held;  // exactly 32 values over
+    int half_moved;  // exactly 33 values over
 
     function new(int ndm_max);
       this.ndm_max = ndm_max;
@@ -144,6 +152,24 @@ package snr_ref_pkg;
       longint gmean = ref_mean + asr(acc_sum[w] + 32, 6);
       longint gmad = (acc_abs[w] + 32) >> 6;
       longint gdev = min2(DEV_MAX, (gmad * CAL + (1 << 13)) >> 14);
+      bit over_known = acc_known[w] && e.known;
+      bit held = (cur_age >= 2) && (acc_over[w] >= 1) && (acc_over[w] <= 32);
+
+      if (over_known) begin
+        if (held) held_updates++;
+        else if (cur_age >= 2 && acc_over[w] > 32) moved_updates++;
+        else if (cur_age < 2 && acc_over[w] > 0) young_updates++;
+        if (cur_age >= 2 && acc_over[w] == 32) half_held++;
+        if (cur_age >= 2 && acc_over[w] == 33) half_moved++;
+      end
+
+      // A group holding a pulse writes its entry back as it was
+      if (held) begin
+        entry[w][g] = e;
+        entry[w][g].known = over_known;
+        return;
+      end
+
       if (cur_age >= 2) begin
         int rate = 0;
         while ((2 << rate) <= cur_age) rate++;
@@ -224,6 +250,7 @@ package snr_ref_pkg;
           cur[w] = entry[w][g];
           acc_sum[w] = 0;
           acc_abs[w] = 0;
+          acc_over[w] = 0;
           acc_known[w] = 1;
         end
       end
@@ -241,6 +268,7 @@ package snr_ref_pkg;
           hit = (cur_age >= 2) && (cur[w].dev >= floor_dev) && (diff > cur[w].thr_sigma) &&
                 !sweep_blanked;
           if (hit && (!known || !cur[w].known)) unknown_live = 1;
+          if (diff > cur[w].thr_sigma) acc_over[w]++;
           snr = 0;
           if (diff > 0) begin
             snr = min2(65535, (diff * cur[w].recip + (64'sd1 << (7 + cur[w].shift))) >>
@@ -252,7 +280,7 @@ package snr_ref_pkg;
             best_snr[k]   = snr;
           end
           lim = min2(THRS_MAX, 3 * cur[w].dev);
-          c = (cur_age >= 2) ? ((diff > lim) ? lim : (diff < -lim) ? -lim : diff) : diff;
+          c   = (cur_age >= 2) ? ((diff > lim) ? lim : (diff < -lim) ? -lim : diff) : diff;
           acc_sum[w] += c;
           acc_abs[w] += (c < 0) ? -c : c;
           if (!known) acc_known[w] = 0;

@@ -243,6 +243,7 @@ module tb_snr;
   int     ndm = 64;
   int     gap_max = 40;
   int     flood_amp = 0;
+  int     flood_values = 64;
   bit     boundary_on = 0;
   int     noise_half = 16;
   int     boundary_values = 0;
@@ -285,7 +286,8 @@ module tb_snr;
     beat.last_dm = last_dm;
     beat.tags = tags;
     for (int k = 0; k < LANES; k++) begin
-      int value = noise() + pulse_at(dm, int'(tags.t) + k) + flood_amp;
+      int value = noise() + pulse_at(dm, int'(tags.t) + k);
+      if ((dm % 16) * LANES + k < flood_values) value += flood_amp;
       if (value > 2047) value = 2047;
       if (value < -2048) value = -2048;
       samples[k] = value;
@@ -444,8 +446,24 @@ module tb_snr;
     flood_amp = 0;
     repeat (4) run_sweep();
 
-    // Resynchronization, then sweeps back to back
+    // Floods over exactly half of each group's values, which hold the entry,
+    // then over one more, which updates it
+    flood_amp    = 1500;
+    flood_values = 32;
+    repeat (2) run_sweep();
+    flood_values = 33;
+    repeat (2) run_sweep();
+    flood_amp    = 0;
+    flood_values = 64;
+    repeat (4) run_sweep();
+
+    // Resynchronization, then sweeps back to back. Pulses in the first two
+    // batches after it reach groups at age 0 and 1, which update regardless.
     gap_max = 0;
+    for (int g = 0; g < ndm / 16; g++) begin
+      add_pulse(batch_index, 16 * g + 8, 0);
+      add_pulse(batch_index + 1, 16 * g + 4, 0);
+    end
     run_sweep(1);
     add_pulses(10, batch_index + 10, 15);
     repeat (30) run_sweep();
@@ -510,6 +528,13 @@ module tb_snr;
     end
     if (stats_checked < 1000) fail($sformatf("only %0d stats rows checked", stats_checked));
     if (boundary_values < 20) fail($sformatf("only %0d values on the threshold", boundary_values));
+    $display("group updates: %0d held, %0d moved, %0d young with values over, %0d at 32, %0d at 33",
+             model.held_updates, model.moved_updates, model.young_updates, model.half_held,
+             model.half_moved);
+    if (model.held_updates < 20) fail("too few held updates");
+    if (model.moved_updates < 5) fail("too few updates with over half the values over");
+    if (model.young_updates < 5) fail("too few young updates with values over");
+    if (model.half_held == 0 || model.half_moved == 0) fail("no update with 32 or 33 values over");
     $display(
         "box beats %0d, stats rows %0d, outputs %0d, hits %0d, blanked batches %0d, values on the threshold %0d",
         box_checked, stats_checked, out_checked, hits_seen, blank_events, boundary_values);
