@@ -1,0 +1,201 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .clus import Clusterer
+from .dedisp import Dedisperser
+from .detect import Detector
+from .frontend import StreamFrontEnd, split_beats
+from .norm import Normalizer
+from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, Counters, Registers
+from .rfi import Excision
+
+# Cycles from the spectrum that completes a batch to the end of its sweep,
+# used only to place record releases against a sink stall.
+FRONT_LATENCY = 2
+
+
+@dataclass
+class RegOp:
+    ord: int
+    kind: str  # "W" or "R"
+    addr: int
+    data: int
+    mask: int = 0xFFFFFFFF
+
+
+@dataclass
+class Result:
+    records: list = field(default_factory=list)
+    triggers: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+    hits: list = field(default_factory=list)
+    sweeps: int = 0
+    reads: list = field(default_factory=list)
+    spectra_out: list = field(default_factory=list)  # front-end output, in order
+    inputs: list = field(default_factory=list)
+    refused_writes: int = 0
+
+
+class Search:
+    """Normalization through clustering, fed with front-end spectra."""
+
+    def __init__(self, nchan, ndm_max, counters, seed=0, keep_hits=False, sink=None):
+        rng = np.random.default_rng(seed)
+        self.nchan = nchan
+        self.counters = counters
+        self.norm = Normalizer(nchan, counters)
+        self.rfi = Excision(nchan, counters)
+        self.dd = Dedisperser(nchan, rng)
+        self.det = Detector(ndm_max, counters, rng)
+        self.clus = Clusterer(counters)
+        self.sink = sink or Sink(None)
+        self.keep_hits = keep_hits
+        self.hits = []
+        self.triggers = []
+        self.busy_epoch = None  # epoch of an applied plan that has not reached the clusterer
+        self.clus_epoch = None
+        self.active = None
+        self.sweep_end = 0
+        self.sweep_cycles = 0
+        self.batch_done = {}  # batch time to the front-end spectrum that completed it
+
+    def active_plan(self):
+        return self.active
+
+    def has_unfired_cluster(self):
+        return self.clus.has_unfired()
+
+    def busy(self):
+        return self.busy_epoch is not None
+
+    def apply(self, plan):
+        self.busy_epoch = plan.epoch
+        self.norm.set_pending(plan)
+
+    def push(self, spectrum):
+        sample = self.norm.push(spectrum)
+        if sample is None:
+            return
+        sample = self.rfi.push(sample, sample.plan)
+        sweep = self.dd.push(sample, sample.plan, spectrum)
+        if sweep is None:
+            return
+        plan = sample.plan
+        self.counters.add("DD_SWEEPS")
+        hits, blanked = self.det.sweep(sweep, plan)
+        if self.keep_hits:
+            self.hits.extend((sweep.batch.t, h) for h in hits)
+
+        clus = self.clus
+        switches = clus.plan_switches
+        fires = len(clus.fires)
+        clus.batch_start(sweep.batch, plan)
+        for hit in hits:
+            clus.hit(hit)
+        released = clus.batch_end(sweep.batch, plan)
+        if clus.plan_switches != switches:
+            self.active = plan
+            self.counters.add("PLAN_APPLIED", clus.plan_switches - switches)
+            if self.busy_epoch == plan.epoch:
+                self.busy_epoch = None
+
+        done = sweep.batch.sources[-1]
+        self.batch_done[sweep.batch.t] = done
+        start = max(done.cycle + FRONT_LATENCY, self.sweep_end)
+        self.sweep_end = start + self.sweep_cycles
+        for record in released:
+            self.sink.offer(record, self.sweep_end, self.counters, clus)
+        for fire in clus.fires[fires:]:
+            self.triggers.append((fire, done, plan))
+
+
+class Sink:
+    """Candidate FIFO in front of a sink that is either free or stalled for a window.
+
+    While the sink is stalled the FIFO and the output stage hold
+    CAND_FIFO_DEPTH + 1 records. Outside the window the sink drains at once,
+    which holds as long as no record leaves near either end of the window.
+    """
+
+    def __init__(self, stall):
+        self.stall = stall  # (from, cycles) or None
+        self.records = []
+        self.held = 0
+
+    def offer(self, record, cycle, counters, clus):
+        if self.stall is not None:
+            begin, length = self.stall
+            if begin <= cycle < begin + length:
+                if self.held >= CAND_FIFO_DEPTH + 1:
+                    counters.add("CL_FIFO_DROP")
+                    clus.overflow = True
+                    return
+                self.held += 1
+            else:
+                self.held = 0
+        if clus.overflow:
+            record.overflow = True
+            clus.overflow = False
+        counters.add("CL_RECORDS")
+        self.records.append(record)
+
+
+def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False):
+    """Run a whole case; beats are (idle, tlast, tuser, tdata) and regops are RegOp."""
+    counters = Counters()
+    regs = Registers(nchan, ndm_max)
+    sink = Sink(stall)
+    search = Search(nchan, ndm_max, counters, seed=seed, keep_hits=keep_hits, sink=sink)
+    search.sweep_cycles = 32 + 3 + 16 * ndm_max
+    fe = StreamFrontEnd(nchan, regs.fe, counters)
+    inputs = split_beats(beats, nchan)
+    result = Result(inputs=inputs)
+
+    ops_by_ord = {}
+    for op in regops:
+        ops_by_ord.setdefault(max(op.ord, 0), []).append(op)
+
+    def do_ops(ordinal):
+        for op in ops_by_ord.get(ordinal, []):
+            if op.kind == "R":
+                result.reads.append(op)
+                continue
+            if search.busy() and regs.is_plan_address(op.addr, op.data):
+                counters.add("REG_REFUSED")
+                result.refused_writes += 1
+                continue
+            plan = regs.write(op.addr, op.data, counters)
+            if plan is not None:
+                search.apply(plan)
+
+    def forward(spectra):
+        for spectrum in spectra:
+            result.spectra_out.append(spectrum)
+            search.push(spectrum)
+
+    def watchdog_until(limit):
+        while True:
+            deadline = fe.next_deadline()
+            if deadline is None or deadline >= limit:
+                return
+            fill = fe.watchdog_fill(search)
+            if fill is not None:
+                forward([fill])
+
+    last_cycle = 0
+    for item in inputs:
+        do_ops(item.ordinal)
+        watchdog_until(item.end)
+        forward(fe.receive(item, search))
+        last_cycle = item.end
+    do_ops(len(inputs))
+    watchdog_until(last_cycle + drain)
+
+    result.records = [r for r in sink.records]
+    result.counters = {CNT[name]: value for name, value in counters.value.items() if name not in CNT_UNPREDICTED}
+    result.sweeps = counters["DD_SWEEPS"]
+    result.hits = search.hits
+    result.triggers = search.triggers
+    result.batch_done = search.batch_done
+    return result

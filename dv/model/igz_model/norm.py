@@ -1,0 +1,176 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+Q_MIN = -8
+Q_MAX = 7
+J_MAX = 4095
+U_MAX = 65535
+
+
+@dataclass
+class Sample:
+    """One decimated sample of every channel, as a unit sends it on."""
+
+    t: int  # decimated sample time
+    count: int  # counter of the first input spectrum of the group
+    fill: bool
+    restart: bool
+    epoch: int
+    q: np.ndarray  # int64 per channel, -8..7
+    power: np.ndarray  # int64 decimated power per channel
+    plan: object = None  # plan the sample is processed under
+    dead: np.ndarray = None  # dead channels after the previous sample
+
+
+def rsqrt_table():
+    """RSQRT(i) for i = 128 p + f, as the constant table holds it."""
+    index = np.arange(256)
+    parity = index >> 7
+    frac = index & 127
+    m = (1.0 + (frac + 0.5) / 128.0) * (2.0**parity)
+    return np.floor(65536.0 / np.sqrt(m) + 0.5).astype(np.int64)
+
+
+RSQRT = rsqrt_table()
+
+
+def msb(value):
+    """Position of the most significant one, 0 for 0, vectorized over int64."""
+    value = np.asarray(value, dtype=np.int64)
+    out = np.zeros(value.shape, dtype=np.int64)
+    rest = value.copy()
+    for step in (32, 16, 8, 4, 2, 1):
+        big = rest >> step > 0
+        out += np.where(big, step, 0)
+        rest = np.where(big, rest >> step, rest)
+    return out
+
+
+def round_s(value, shift):
+    half = 0 if shift == 0 else 1 << (shift - 1)
+    return (value + half) >> shift
+
+
+def requantize(power, mean, var, norm_gain):
+    """Unclipped qr from P and the stored mean and variance (before update)."""
+    d = (power << 16) - mean
+    d4 = (d + (1 << 11)) >> 12
+    n = msb(var)
+    f = ((var << 7) >> n) & 127
+    index = 128 * (n & 1) + f
+    gain = (norm_gain * RSQRT[index] + (1 << 13)) >> 14
+    y = d4 * gain
+    sh = 8 + (n >> 1)
+    return (y + (np.int64(1) << (sh - 1))) >> sh
+
+
+class Normalizer:
+    """Decimation and requantization with per-channel state."""
+
+    def __init__(self, nchan, counters, rng=None):
+        self.nchan = nchan
+        self.counters = counters
+        rng = rng or np.random.default_rng(2)
+        # RAM contents are arbitrary until the first sample after a restart
+        self.mean = rng.integers(0, 1 << 27, size=nchan, dtype=np.int64)
+        self.var = rng.integers(0, 1 << 41, size=nchan, dtype=np.int64)
+        self.under = rng.integers(0, 1 << 16, size=nchan, dtype=np.int64)
+        self.dead = np.zeros(nchan, dtype=bool)
+        self.plan = None
+        self.pending = None
+        self.t = 0
+        self.j = 0
+        self.restart_batch = False  # restart flag runs to the end of the batch
+        self.group = None
+
+    def set_pending(self, plan):
+        self.pending = plan
+
+    def _start_group(self, spectrum):
+        restart = bool(spectrum.resync)
+        if self.pending is not None and self.t % 4 == 0:
+            old = self.plan
+            self.plan = self.pending
+            self.pending = None
+            if old is None or old.decim != self.plan.decim:
+                restart = True
+        if self.plan is None:
+            return False
+        if restart:
+            self.j = 0
+            self.restart_batch = True
+        self.group = {
+            "len": 0,
+            "acc": np.zeros(self.nchan, dtype=np.int64),
+            "fill": False,
+            "count": spectrum.count,
+            "plan": self.plan,
+        }
+        return True
+
+    def push(self, spectrum):
+        """Take one input spectrum; returns a Sample when a decimation group completes."""
+        if spectrum.resync:
+            self.group = None
+        if self.group is None and not self._start_group(spectrum):
+            self.counters.add("NORM_IDLE_DROP")
+            return None
+        group = self.group
+        group["len"] += 1
+        group["fill"] |= spectrum.fill
+        if not spectrum.fill:
+            group["acc"] += spectrum.powers.astype(np.int64)
+        if group["len"] < group["plan"].decim:
+            return None
+        self.group = None
+        return self._sample(group)
+
+    def _sample(self, group):
+        plan = group["plan"]
+        dead_before = self.dead.copy()
+        restart = self.restart_batch
+        if self.t % 4 == 3:
+            self.restart_batch = False
+        t = self.t
+        self.t += 1
+        self.counters.add("NORM_SPECTRA")
+        zeros = np.zeros(self.nchan, dtype=np.int64)
+        if group["fill"]:
+            return Sample(t, group["count"], True, restart, plan.epoch, zeros, zeros.copy(), plan, dead_before)
+
+        power = group["acc"]
+        j = self.j
+        qr = requantize(power, self.mean, self.var, plan.norm_gain)
+
+        # Statistics update
+        if j == 0:
+            self.mean = power << 16
+            self.var = np.zeros(self.nchan, dtype=np.int64)
+            self.under = np.zeros(self.nchan, dtype=np.int64)
+            self.dead[:] = False
+            dead_after = np.zeros(self.nchan, dtype=bool)
+        else:
+            shift = min(plan.norm_shift, (j + 1).bit_length() - 1)
+            d = (power << 16) - self.mean
+            d4 = (d + (1 << 11)) >> 12
+            x = d4 * d4
+            self.mean = self.mean + round_s(d, shift)
+            self.var = self.var + round_s((x << 12) - self.var, shift)
+            low = self.var < plan.dead_floor * (1 << 20)
+            self.under = np.where(low, np.minimum(U_MAX, self.under + 1), 0)
+            dead_after = low & (self.under >= plan.dead_spectra)
+            newly = dead_after & ~self.dead
+            self.counters.add("NORM_DEAD", int(np.count_nonzero(newly)))
+            self.dead = dead_after.copy()
+        self.j = min(J_MAX, j + 1)
+
+        if j < 2:
+            q = zeros.copy()
+        else:
+            clipped = ~dead_after & ((qr < Q_MIN) | (qr > Q_MAX))
+            self.counters.add("NORM_CLIP", int(np.count_nonzero(clipped)))
+            q = np.clip(qr, Q_MIN, Q_MAX)
+        q = np.where(dead_after, 0, q)
+        out_power = np.where(dead_after, 0, power)
+        return Sample(t, group["count"], False, restart, plan.epoch, q, out_power, plan, dead_before)

@@ -1,0 +1,336 @@
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+# FIXED GEOMETRY
+DEPTH = 2048
+LANES = 4
+WIDTHS = 5
+DM_PER_GROUP = 16
+DELAY_MARGIN = 8
+DECIM_MAX = 8
+GAP_FILL_LIMIT = 8
+CLUS_ENTRIES = 16
+RELEASE_ENTRIES = 16
+CAND_FIFO_DEPTH = 32
+COUNT_MASK = (1 << 48) - 1
+CNT_MAX = 0xFFFFFFFF
+
+BUILDS = {
+    "full": (256, 1024),
+    "layout": (64, 256),
+    "test": (32, 64),
+}
+
+# REGISTER MAP
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_MAX_DELAY = 0x018
+REG_PLAN_NDM = 0x040
+REG_PLAN_DM0 = 0x044
+REG_PLAN_DECIM = 0x048
+REG_PLAN_NORM = 0x04C
+REG_PLAN_DEAD = 0x050
+REG_PLAN_SK = 0x054
+REG_PLAN_SK_BOUNDS = 0x058
+REG_PLAN_RFI = 0x05C
+REG_PLAN_SNR = 0x060
+REG_PLAN_SNR_FLOOR = 0x064
+REG_PLAN_CLUS = 0x068
+REG_PLAN_SPAN = 0x06C
+REG_PLAN_STORM = 0x070
+REG_MASK_BASE = 0x080
+REG_FE_GAP = 0x0A0
+REG_FE_PERIOD = 0x0A4
+REG_FE_TIMEOUT = 0x0A8
+REG_FE_DST_IP = 0x0AC
+REG_FE_DST_PORT = 0x0B0
+REG_DEAD_BASE = 0x0C0
+REG_SKFLAG_BASE = 0x0E0
+REG_CNT_BASE = 0x100
+REG_COEF_BASE = 0x400
+
+ID_VALUE = 0x49475A46
+
+CTRL_APPLY = 1 << 0
+CTRL_CNT_CLEAR = 1 << 1
+
+PLAN_RESET = {
+    REG_PLAN_NDM: 0,
+    REG_PLAN_DM0: 0,
+    REG_PLAN_DECIM: 1,
+    REG_PLAN_NORM: 0x3000_0006,
+    REG_PLAN_DEAD: 0x0100_0000,
+    REG_PLAN_SK: 0x0000_0008,
+    REG_PLAN_SK_BOUNDS: 0xFFFF_0000,
+    REG_PLAN_RFI: 0,
+    REG_PLAN_SNR: 0x0004_0800,
+    REG_PLAN_SNR_FLOOR: 1,
+    REG_PLAN_CLUS: 0x0004_0008,
+    REG_PLAN_SPAN: 256,
+    REG_PLAN_STORM: 0x0004_0040,
+}
+PLAN_FIELD_MASK = {
+    REG_PLAN_NDM: 0x7FF,
+    REG_PLAN_DM0: 0xFFFF,
+    REG_PLAN_DECIM: 0xF,
+    REG_PLAN_NORM: 0xFFFF_000F,
+    REG_PLAN_DEAD: 0xFFFF_FFFF,
+    REG_PLAN_SK: 0x10F,
+    REG_PLAN_SK_BOUNDS: 0xFFFF_FFFF,
+    REG_PLAN_RFI: 0xFF03,
+    REG_PLAN_SNR: 0x00FF_FFFF,
+    REG_PLAN_SNR_FLOOR: 0xFFFF,
+    REG_PLAN_CLUS: 0x03FF_00FF,
+    REG_PLAN_SPAN: 0xFFFF,
+    REG_PLAN_STORM: 0x00FF_FFFF,
+}
+
+# PLAN REFUSAL CAUSES
+CAUSE_NONE = 0
+CAUSE_DELAY = 1
+CAUSE_DECIM = 2
+CAUSE_NDM = 3
+CAUSE_SK = 4
+CAUSE_NORM = 5
+CAUSE_WINDOW = 6
+
+# COUNTERS
+CNT = {
+    "FE_SPECTRA": 0,
+    "FE_SHORT": 1,
+    "FE_LONG": 2,
+    "FE_LATE": 3,
+    "FE_GAP_FILL": 4,
+    "FE_TIMEOUT_FILL": 5,
+    "FE_RESYNC": 6,
+    "FE_STRAY": 7,
+    "PKT_FRAMES": 8,
+    "PKT_MAC_ERR": 9,
+    "PKT_ETHERTYPE": 10,
+    "PKT_IP_HDR": 11,
+    "PKT_FRAGMENT": 12,
+    "PKT_IP_CSUM": 13,
+    "PKT_PROTO": 14,
+    "PKT_DST": 15,
+    "PKT_LENGTH": 16,
+    "PKT_PAYLOAD": 17,
+    "PKT_FULL": 18,
+    "NORM_SPECTRA": 20,
+    "NORM_CLIP": 21,
+    "NORM_DEAD": 22,
+    "NORM_IDLE_DROP": 23,
+    "RFI_SK_FLAG": 24,
+    "RFI_IMPULSE": 25,
+    "DD_SWEEPS": 28,
+    "DD_BUSY": 29,
+    "DD_STALL": 30,
+    "CYCLES": 31,
+    "SNR_HITS": 32,
+    "SNR_BLANKED": 33,
+    "CL_CLUSTERS": 36,
+    "CL_TRIGGERS": 37,
+    "CL_RECORDS": 38,
+    "CL_TRUNCATED": 39,
+    "CL_QUEUE_DROP": 40,
+    "CL_FIFO_DROP": 41,
+    "CL_STORMS": 42,
+    "CL_STORM_HITS": 43,
+    "REG_REFUSED": 44,
+    "PLAN_APPLIED": 45,
+    "PLAN_REFUSED": 46,
+}
+
+# Timing-dependent counters, never predicted exactly
+CNT_UNPREDICTED = {"DD_BUSY", "DD_STALL", "CYCLES"}
+
+
+class Counters:
+    """Saturating 32-bit event counters by name."""
+
+    def __init__(self):
+        self.value = {name: 0 for name in CNT}
+
+    def add(self, name, amount=1):
+        self.value[name] = min(CNT_MAX, self.value[name] + amount)
+
+    def clear(self):
+        for name in self.value:
+            self.value[name] = 0
+
+    def __getitem__(self, name):
+        return self.value[name]
+
+
+@dataclass
+class FrontEndConfig:
+    gap_fill_max: int = 8
+    resync_run: int = 1
+    period: int = 0
+    timeout: int = 0
+    dst_ip: int = 0
+    dst_port: int = 0
+
+
+@dataclass
+class Plan:
+    ndm: int
+    dm0: int
+    decim: int
+    norm_shift: int
+    norm_gain: int
+    dead_floor: int
+    dead_spectra: int
+    sk_log2m: int
+    sk_en: bool
+    sk_lo: int
+    sk_hi: int
+    zerodm_en: bool
+    impulse_en: bool
+    impulse_thresh: int
+    snr_thr: int
+    snr_warm: int
+    snr_floor: int
+    clus_w: int
+    clus_dmwin: int
+    span_max: int
+    storm_hits: int
+    storm_batches: int
+    mask: np.ndarray  # bool per channel
+    coef: np.ndarray  # int64 per channel, 8.16
+    max_delay: int = 0
+    epoch: int = 0
+
+
+def delay_of(coef, trial):
+    """Rounded delay in samples, half up, as the integer formula states."""
+    return (np.asarray(coef, dtype=np.int64) * int(trial) + (1 << 15)) >> 16
+
+
+def delay_table(plan):
+    """Delays [ndm, nchan] of the plan's trials dm0 .. dm0+ndm-1."""
+    trials = plan.dm0 + np.arange(plan.ndm, dtype=np.int64)
+    return (plan.coef[None, :] * trials[:, None] + (1 << 15)) >> 16
+
+
+def max_delay(coef, dm0, ndm):
+    if ndm <= 0:
+        return 0
+    return int((int(np.max(coef)) * (dm0 + ndm - 1) + (1 << 15)) >> 16)
+
+
+class Registers:
+    """Shadow plan, front-end settings and plan validation."""
+
+    def __init__(self, nchan, ndm_max):
+        self.nchan = nchan
+        self.ndm_max = ndm_max
+        self.shadow = dict(PLAN_RESET)
+        self.mask_words = [0] * 8
+        self.coef = np.zeros(nchan, dtype=np.int64)
+        self.fe = FrontEndConfig()
+        self.epoch = 0
+        self.status_plan_err = 0
+        self.status_cause = 0
+        self.max_delay = 0
+
+    def write(self, addr, data, counters):
+        """Write with every strobe set; returns the new plan on an accepted APPLY."""
+        data &= 0xFFFFFFFF
+        if addr in PLAN_FIELD_MASK:
+            self.shadow[addr] = data & PLAN_FIELD_MASK[addr]
+        elif REG_MASK_BASE <= addr < REG_MASK_BASE + 32:
+            self.mask_words[(addr - REG_MASK_BASE) >> 2] = data
+        elif REG_COEF_BASE <= addr < REG_COEF_BASE + 1024:
+            channel = (addr - REG_COEF_BASE) >> 2
+            if channel < self.nchan:
+                self.coef[channel] = data & 0xFFFFFF
+        elif addr == REG_FE_GAP:
+            self.fe.gap_fill_max = min(GAP_FILL_LIMIT, data & 0xF)
+            self.fe.resync_run = max(1, (data >> 8) & 0xF)
+        elif addr == REG_FE_PERIOD:
+            self.fe.period = data & 0xFFFFFF
+        elif addr == REG_FE_TIMEOUT:
+            self.fe.timeout = data & 0xFFFFFF
+        elif addr == REG_FE_DST_IP:
+            self.fe.dst_ip = data
+        elif addr == REG_FE_DST_PORT:
+            self.fe.dst_port = data & 0xFFFF
+        elif addr == REG_CTRL:
+            if data & CTRL_CNT_CLEAR:
+                counters.clear()
+            if data & CTRL_APPLY:
+                return self.validate(counters)
+        return None
+
+    def is_plan_address(self, addr, data):
+        """True for a write that BUSY refuses: the shadow plan, COEF, MASK or an APPLY."""
+        if addr in PLAN_FIELD_MASK:
+            return True
+        if REG_MASK_BASE <= addr < REG_MASK_BASE + 32 or REG_COEF_BASE <= addr < REG_COEF_BASE + 1024:
+            return True
+        return addr == REG_CTRL and bool(data & CTRL_APPLY)
+
+    def mask_array(self):
+        bits = np.zeros(self.nchan, dtype=bool)
+        for channel in range(self.nchan):
+            bits[channel] = bool((self.mask_words[channel >> 5] >> (channel & 31)) & 1)
+        return bits
+
+    def decode(self):
+        reg = self.shadow
+        return Plan(
+            ndm=reg[REG_PLAN_NDM] & 0x7FF,
+            dm0=reg[REG_PLAN_DM0] & 0xFFFF,
+            decim=reg[REG_PLAN_DECIM] & 0xF,
+            norm_shift=reg[REG_PLAN_NORM] & 0xF,
+            norm_gain=(reg[REG_PLAN_NORM] >> 16) & 0xFFFF,
+            dead_floor=reg[REG_PLAN_DEAD] & 0xFFFF,
+            dead_spectra=(reg[REG_PLAN_DEAD] >> 16) & 0xFFFF,
+            sk_log2m=reg[REG_PLAN_SK] & 0xF,
+            sk_en=bool((reg[REG_PLAN_SK] >> 8) & 1),
+            sk_lo=reg[REG_PLAN_SK_BOUNDS] & 0xFFFF,
+            sk_hi=(reg[REG_PLAN_SK_BOUNDS] >> 16) & 0xFFFF,
+            zerodm_en=bool(reg[REG_PLAN_RFI] & 1),
+            impulse_en=bool((reg[REG_PLAN_RFI] >> 1) & 1),
+            impulse_thresh=(reg[REG_PLAN_RFI] >> 8) & 0xFF,
+            snr_thr=reg[REG_PLAN_SNR] & 0xFFFF,
+            snr_warm=(reg[REG_PLAN_SNR] >> 16) & 0xFF,
+            snr_floor=reg[REG_PLAN_SNR_FLOOR] & 0xFFFF,
+            clus_w=reg[REG_PLAN_CLUS] & 0xFF,
+            clus_dmwin=(reg[REG_PLAN_CLUS] >> 16) & 0x3FF,
+            span_max=reg[REG_PLAN_SPAN] & 0xFFFF,
+            storm_hits=reg[REG_PLAN_STORM] & 0xFFFF,
+            storm_batches=(reg[REG_PLAN_STORM] >> 16) & 0xFF,
+            mask=self.mask_array(),
+            coef=self.coef.copy(),
+        )
+
+    def validate(self, counters):
+        plan = self.decode()
+        plan.max_delay = max_delay(plan.coef, plan.dm0, plan.ndm)
+        self.max_delay = min(0xFFFF, plan.max_delay)
+        cause = CAUSE_NONE
+        if not 1 <= plan.decim <= DECIM_MAX:
+            cause = CAUSE_DECIM
+        elif plan.ndm % 16 or not 16 <= plan.ndm <= self.ndm_max:
+            cause = CAUSE_NDM
+        elif not 1 <= plan.norm_shift <= 12:
+            cause = CAUSE_NORM
+        elif not 4 <= plan.sk_log2m <= 8 or plan.sk_lo > plan.sk_hi:
+            cause = CAUSE_SK
+        elif plan.span_max == 0 or plan.span_max < plan.clus_w or plan.storm_batches == 0:
+            cause = CAUSE_WINDOW
+        elif plan.max_delay + DELAY_MARGIN > DEPTH:
+            cause = CAUSE_DELAY
+        self.status_cause = cause
+        self.status_plan_err = int(cause != CAUSE_NONE)
+        if cause != CAUSE_NONE:
+            counters.add("PLAN_REFUSED")
+            return None
+        self.epoch ^= 1
+        return replace(plan, epoch=self.epoch)
