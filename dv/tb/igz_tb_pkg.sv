@@ -1,0 +1,305 @@
+// Case-file types and readers of the top-level testbench.
+package igz_tb_pkg;
+
+  // ==========================================================================
+  // CASE CONTENTS
+  // ==========================================================================
+  typedef struct {
+    int          ord;       // complete spectra sent before the access, -1 first
+    bit          is_write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;      // reads only
+  } reg_op_t;
+
+  typedef struct {
+    int          idle;  // idle cycles ahead of the beat
+    logic        last;
+    logic [47:0] user;
+    logic [63:0] data;
+  } beat_t;
+
+  typedef struct {
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+  } record_t;
+
+  typedef struct {
+    int     ord;    // spectrum ordinal the bound counts from
+    longint bound;  // cycles after the last beat of that spectrum
+  } trigger_t;
+
+  typedef struct {
+    int          index;
+    logic [31:0] value;
+  } counter_t;
+
+  typedef struct {
+    int     nchan;
+    int     ndm_max;
+    string  variant;
+    longint period;
+    longint drain;
+    bit     sink_stall;
+    longint stall_from;    // cycle of the input timeline at which the sink stops
+    longint stall_cycles;
+    longint max_cycles;    // optional, 0 when absent
+    bit     restart;       // optional, source numbering restarts in the case
+  } meta_t;
+
+  typedef reg_op_t reg_op_q_t[$];
+  typedef beat_t beat_q_t[$];
+  typedef record_t record_q_t[$];
+  typedef trigger_t trigger_q_t[$];
+  typedef counter_t counter_q_t[$];
+
+  // ==========================================================================
+  // LINE READER
+  // ==========================================================================
+  // Returns 0 at the end of the file. Blank lines and lines starting with #
+  // are skipped.
+  function automatic bit next_line(int fd, output string line);
+    string raw;
+    while (!$feof(
+        fd
+    )) begin
+      raw = "";
+      if ($fgets(raw, fd) == 0) return 0;
+      while (raw.len() > 0 && (raw[raw.len()-1] == "\n" || raw[raw.len()-1] == 8'd13 ||
+                               raw[raw.len()-1] == " "))
+      raw = raw.substr(0, raw.len() - 2);
+      if (raw.len() == 0 || raw[0] == "#") continue;
+      line = raw;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int open_case_file(string dir, string name);
+    int fd;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "case file %s/%s cannot be opened", dir, name);
+    return fd;
+  endfunction
+
+  // Whitespace-separated fields of a line
+  function automatic void split(string line, ref string fields[$]);
+    int first;
+    fields.delete();
+    first = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] == " " || line[i] == "\t") begin
+        if (first >= 0) fields.push_back(line.substr(first, i - 1));
+        first = -1;
+      end else if (first < 0) begin
+        first = i;
+      end
+    end
+  endfunction
+
+  function automatic bit parse_hex(string text, output logic [63:0] value);
+    value = 0;
+    if (text.len() == 0 || text.len() > 16) return 0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (!((text[i] >= "0" && text[i] <= "9") || (text[i] >= "a" && text[i] <= "f") ||
+            (text[i] >= "A" && text[i] <= "F")))
+        return 0;
+    end
+    return $sscanf(text, "%h", value) == 1;
+  endfunction
+
+  function automatic bit parse_dec(string text, output longint value);
+    int first;
+    value = 0;
+    first = (text.len() > 0 && text[0] == "-") ? 1 : 0;
+    if (text.len() <= first) return 0;
+    for (int i = first; i < text.len(); i++) if (text[i] < "0" || text[i] > "9") return 0;
+    return $sscanf(text, "%d", value) == 1;
+  endfunction
+
+  // ==========================================================================
+  // READERS
+  // ==========================================================================
+  function automatic void read_meta(string dir, output meta_t meta);
+    int fd;
+    string line;
+    string fields[$];
+    longint number;
+    bit seen_nchan;
+    bit seen_ndm;
+    bit seen_drain;
+    bit seen_stall;
+    meta = '{default: 0, variant: ""};
+    fd   = open_case_file(dir, "meta.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() != 2) $fatal(1, "meta.txt: cannot parse '%s'", line);
+      if (fields[0] == "variant") begin
+        meta.variant = fields[1];
+        continue;
+      end
+      number = 0;
+      if (fields[0] inside {"nchan", "ndm_max", "period", "drain", "sink_stall", "stall_from",
+                            "stall_cycles", "max_cycles", "restart"} &&
+          !parse_dec(
+              fields[1], number
+          ))
+        $fatal(1, "meta.txt: cannot parse '%s'", line);
+      case (fields[0])
+        "nchan": begin
+          meta.nchan = int'(number);
+          seen_nchan = 1;
+        end
+        "ndm_max": begin
+          meta.ndm_max = int'(number);
+          seen_ndm = 1;
+        end
+        "period": meta.period = number;
+        "drain": begin
+          meta.drain = number;
+          seen_drain = 1;
+        end
+        "sink_stall": begin
+          meta.sink_stall = (number != 0);
+          seen_stall = 1;
+        end
+        "stall_from": meta.stall_from = number;
+        "stall_cycles": meta.stall_cycles = number;
+        "max_cycles": meta.max_cycles = number;
+        "restart": meta.restart = (number != 0);
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    if (!(seen_nchan && seen_ndm && seen_drain && seen_stall) || meta.variant == "")
+      $fatal(1, "meta.txt: nchan, ndm_max, variant, drain and sink_stall are required");
+  endfunction
+
+  function automatic void read_regs(string dir, ref reg_op_q_t ops);
+    int fd;
+    string line;
+    string fields[$];
+    reg_op_t item;
+    longint ord;
+    logic [63:0] addr;
+    logic [63:0] data;
+    logic [63:0] mask;
+    bit ok;
+    fd = open_case_file(dir, "regs.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      ok = 0;
+      if (fields.size() >= 4) begin
+        ok = parse_dec(fields[0], ord) && parse_hex(fields[2], addr) &&
+            parse_hex(fields[3], data) && ord >= -1 && addr < 4096 && data < 64'h1_0000_0000;
+        if (fields[1] == "W" && fields.size() == 4) begin
+          item = '{int'(ord), 1'b1, addr[11:0], data[31:0], 32'h0};
+        end else if (fields[1] == "R" && fields.size() == 5 && parse_hex(
+                fields[4], mask
+            ) && mask < 64'h1_0000_0000) begin
+          item = '{int'(ord), 1'b0, addr[11:0], data[31:0], mask[31:0]};
+        end else begin
+          ok = 0;
+        end
+      end
+      if (!ok) $fatal(1, "regs.txt: cannot parse '%s'", line);
+      ops.push_back(item);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_input(string dir, ref beat_q_t beats);
+    int fd;
+    string line;
+    string fields[$];
+    longint idle;
+    logic [63:0] last;
+    logic [63:0] user;
+    logic [63:0] data;
+    fd = open_case_file(dir, "input.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() != 4 || !parse_dec(
+              fields[0], idle
+          ) || idle < 0 || !parse_hex(
+              fields[1], last
+          ) || last > 1 || !parse_hex(
+              fields[2], user
+          ) || user >= 64'h1_0000_0000_0000 || !parse_hex(
+              fields[3], data
+          ))
+        $fatal(1, "input.txt: cannot parse '%s'", line);
+      beats.push_back('{int'(idle), last[0], user[47:0], data});
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_records(string dir, ref record_q_t records);
+    int fd;
+    string line;
+    string fields[$];
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+    fd = open_case_file(dir, "records.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() != 2 || !parse_hex(fields[0], beat0) || !parse_hex(fields[1], beat1))
+        $fatal(1, "records.txt: cannot parse '%s'", line);
+      records.push_back('{beat0, beat1});
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_triggers(string dir, ref trigger_q_t triggers);
+    int fd;
+    string line;
+    string fields[$];
+    longint ord;
+    longint bound;
+    fd = open_case_file(dir, "triggers.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() != 2 || !parse_dec(
+              fields[0], ord
+          ) || ord < 0 || !parse_dec(
+              fields[1], bound
+          ) || bound < 0)
+        $fatal(1, "triggers.txt: cannot parse '%s'", line);
+      triggers.push_back('{int'(ord), bound});
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_counters(string dir, ref counter_q_t counters);
+    int fd;
+    string line;
+    string fields[$];
+    longint index;
+    logic [63:0] value;
+    fd = open_case_file(dir, "counters.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() != 2 || !parse_dec(
+              fields[0], index
+          ) || index < 0 || index > 63 || !parse_hex(
+              fields[1], value
+          ) || value >= 64'h1_0000_0000)
+        $fatal(1, "counters.txt: cannot parse '%s'", line);
+      counters.push_back('{int'(index), value[31:0]});
+    end
+    $fclose(fd);
+  endfunction
+
+endpackage

@@ -1,0 +1,132 @@
+// Protocol and reset rules seen at the ports of the top.
+module igz_tb_port_checks (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_check_en,     // low until the first reset has been applied
+    input logic        i_spec_tvalid,
+    input logic        i_spec_tready,
+    input logic        i_cand_tvalid,
+    input logic        i_cand_tready,
+    input logic [63:0] i_cand_tdata,
+    input logic        i_cand_tlast,
+    input logic        i_awready,
+    input logic        i_wready,
+    input logic        i_arready,
+    input logic        i_bvalid,
+    input logic        i_bready,
+    input logic [ 1:0] i_bresp,
+    input logic        i_rvalid,
+    input logic        i_rready,
+    input logic [31:0] i_rdata,
+    input logic [ 1:0] i_rresp,
+    input logic        i_irq,
+    input logic        i_trig
+);
+
+  int trig_pulses = 0;
+  int errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("port check: %s", text);
+  endfunction
+
+  initial
+    forever begin
+      @(posedge i_clk);
+      if (i_check_en && i_rst_n && i_trig === 1'b1) trig_pulses++;
+    end
+
+  // ==========================================================================
+  // RESET
+  // ==========================================================================
+  // Ready is checked in the first reset cycle too, because a transfer taken
+  // at the edge that applies reset would be lost.
+  a_ready_low_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_check_en)
+    !i_rst_n |-> !i_spec_tready && !i_awready && !i_wready && !i_arready)
+  else fail("a ready output is high while reset is low");
+
+  a_outputs_low_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_check_en)
+    !i_rst_n |=> !i_cand_tvalid && !i_bvalid && !i_rvalid && !i_irq && !i_trig)
+  else fail("an output is high after a reset cycle");
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_check_en) i_rst_n |-> !$isunknown(
+      {
+        i_spec_tready,
+        i_cand_tvalid,
+        i_awready,
+        i_wready,
+        i_arready,
+        i_bvalid,
+        i_rvalid,
+        i_irq,
+        i_trig
+      }
+  ))
+  else fail("a control output is unknown out of reset");
+
+  // ==========================================================================
+  // HANDSHAKES
+  // ==========================================================================
+  a_cand_hold :
+  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+    i_cand_tvalid && !i_cand_tready |=> i_cand_tvalid && $stable(
+      i_cand_tdata
+  ) && $stable(
+      i_cand_tlast
+  ))
+  else fail("candidate beat changed or withdrawn before tready");
+
+  a_cand_known :
+  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+    i_cand_tvalid |-> !$isunknown(
+      {i_cand_tdata, i_cand_tlast}
+  ))
+  else fail("candidate beat has unknown bits");
+
+  a_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+    i_bvalid && !i_bready |=> i_bvalid && $stable(
+      i_bresp
+  ))
+  else fail("write response changed or withdrawn before bready");
+
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+    i_rvalid && !i_rready |=> i_rvalid && $stable(
+      i_rdata
+  ) && $stable(
+      i_rresp
+  ))
+  else fail("read data changed or withdrawn before rready");
+
+  a_resp_known :
+  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n) (i_bvalid |-> !$isunknown(
+      i_bresp
+  )) and(i_rvalid |-> !$isunknown(
+      {i_rdata, i_rresp}
+  )))
+  else fail("AXI4-Lite response has unknown bits");
+
+  // ==========================================================================
+  // TRIGGER
+  // ==========================================================================
+  a_trig_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n) i_trig |=> !i_trig)
+  else fail("o_trig high for more than one cycle");
+
+  c_trig :
+  cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n) i_trig);
+
+  c_cand_stall :
+  cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+    i_cand_tvalid && !i_cand_tready);
+
+  c_spec_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+    i_spec_tvalid && !i_spec_tready);
+
+endmodule

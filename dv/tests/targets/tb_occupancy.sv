@@ -1,0 +1,507 @@
+// Engine occupancy and spectrum loss at the nominal input rate.
+module tb_occupancy
+  import igz_pkg::*;
+#(
+    parameter int unsigned NCHAN   = FULL_NCHAN,
+    parameter int unsigned NDM_MAX = FULL_NDM
+);
+
+  localparam int HALF_PERIOD = 5;
+  localparam int RESET_CYCLES = 10;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+
+  localparam longint PERIOD = 6144;  // cycles per input spectrum at 96 MHz
+  localparam longint TIMEOUT = PERIOD / 4;
+  localparam int MIN_SPECTRA = 300;
+  localparam int LEAD_IN_LIMIT = 40;  // spectra allowed for the first plan to switch
+  localparam int TREADY_LOW_LIMIT = 4;  // cycles of backpressure on one beat
+  localparam real OCCUPANCY_TARGET = 0.70;
+
+  localparam int BEATS = NCHAN / 8;
+  localparam int MAX_DELAY = DEPTH - DELAY_MARGIN;  // deepest delay a plan may have
+  localparam real F_HI = 1500.0;  // MHz, channel 0
+  localparam real F_LO = 1200.0;
+  localparam longint FIRST_COUNT = 1000;
+
+  // ==========================================================================
+  // CLOCK, RESET AND DUT
+  // ==========================================================================
+  logic        clk;
+  logic        rst_n;
+  logic        check_en;
+
+  logic        spec_tvalid;
+  logic        spec_tready;
+  logic [63:0] spec_tdata;
+  logic        spec_tlast;
+  logic [47:0] spec_tuser;
+
+  logic        awvalid;
+  logic        awready;
+  logic [11:0] awaddr;
+  logic [ 2:0] awprot;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [ 1:0] bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [11:0] araddr;
+  logic [ 2:0] arprot;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+
+  logic        irq;
+  logic        cand_tvalid;
+  logic        cand_tready;
+  logic [63:0] cand_tdata;
+  logic        cand_tlast;
+  logic        trig;
+
+  initial begin
+    clk      = 1'b0;
+    rst_n    = 1'b0;
+    check_en = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  igz_frb_stream #(
+      .NCHAN  (NCHAN),
+      .NDM_MAX(NDM_MAX)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_axil_awvalid(awvalid),
+      .o_axil_awready(awready),
+      .i_axil_awaddr (awaddr),
+      .i_axil_awprot (awprot),
+      .i_axil_wvalid (wvalid),
+      .o_axil_wready (wready),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .o_axil_bvalid (bvalid),
+      .i_axil_bready (bready),
+      .o_axil_bresp  (bresp),
+      .i_axil_arvalid(arvalid),
+      .o_axil_arready(arready),
+      .i_axil_araddr (araddr),
+      .i_axil_arprot (arprot),
+      .o_axil_rvalid (rvalid),
+      .i_axil_rready (rready),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
+      .o_irq         (irq),
+      .i_spec_tvalid (spec_tvalid),
+      .o_spec_tready (spec_tready),
+      .i_spec_tdata  (spec_tdata),
+      .i_spec_tlast  (spec_tlast),
+      .i_spec_tuser  (spec_tuser),
+      .o_cand_tvalid (cand_tvalid),
+      .i_cand_tready (cand_tready),
+      .o_cand_tdata  (cand_tdata),
+      .o_cand_tlast  (cand_tlast),
+      .o_trig        (trig)
+  );
+
+  // ==========================================================================
+  // BUS-FUNCTIONAL MODELS
+  // ==========================================================================
+  igz_tb_spec_src u_src (
+      .i_clk   (clk),
+      .o_tvalid(spec_tvalid),
+      .i_tready(spec_tready),
+      .o_tdata (spec_tdata),
+      .o_tlast (spec_tlast),
+      .o_tuser (spec_tuser)
+  );
+
+  igz_tb_axil_master u_axil (
+      .i_clk    (clk),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_awaddr (awaddr),
+      .o_awprot (awprot),
+      .o_wvalid (wvalid),
+      .i_wready (wready),
+      .o_wdata  (wdata),
+      .o_wstrb  (wstrb),
+      .i_bvalid (bvalid),
+      .o_bready (bready),
+      .i_bresp  (bresp),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .o_araddr (araddr),
+      .o_arprot (arprot),
+      .i_rvalid (rvalid),
+      .o_rready (rready),
+      .i_rdata  (rdata),
+      .i_rresp  (rresp)
+  );
+
+  igz_tb_cand_sink u_sink (
+      .i_clk   (clk),
+      .o_tready(cand_tready)
+  );
+
+  igz_tb_port_checks u_checks (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_check_en   (check_en),
+      .i_spec_tvalid(spec_tvalid),
+      .i_spec_tready(spec_tready),
+      .i_cand_tvalid(cand_tvalid),
+      .i_cand_tready(cand_tready),
+      .i_cand_tdata (cand_tdata),
+      .i_cand_tlast (cand_tlast),
+      .i_awready    (awready),
+      .i_wready     (wready),
+      .i_arready    (arready),
+      .i_bvalid     (bvalid),
+      .i_bready     (bready),
+      .i_bresp      (bresp),
+      .i_rvalid     (rvalid),
+      .i_rready     (rready),
+      .i_rdata      (rdata),
+      .i_rresp      (rresp),
+      .i_irq        (irq),
+      .i_trig       (trig)
+  );
+
+  // ==========================================================================
+  // RUN STATE
+  // ==========================================================================
+  int unsigned seed;
+  int          noise_seed;
+  int          errors;
+  int          spectra;  // spectra in the measured interval
+  longint      cycle;
+  longint      cycle_limit;
+  longint      start_cycle;  // cycle of the first beat of spectrum 0
+  bit          source_run;
+  bit          source_stop;
+  bit          source_done;
+  int          spectra_sent;
+  int          late_starts;  // spectra held back past their due cycle
+  bit          measuring;
+  longint      tready_low_run;
+  longint      tready_low_max;
+  longint      tready_low_cycles;  // in the measured interval
+  logic [23:0] coef[NCHAN];
+
+  initial begin
+    errors            = 0;
+    cycle             = 0;
+    cycle_limit       = 1_000_000;
+    source_run        = 0;
+    source_stop       = 0;
+    source_done       = 0;
+    spectra_sent      = 0;
+    late_starts       = 0;
+    measuring         = 0;
+    tready_low_run    = 0;
+    tready_low_max    = 0;
+    tready_low_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_limit) $fatal(1, "watchdog: no end after %0d cycles", cycle_limit);
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // Backpressure on a spectrum beat
+  always @(posedge clk) begin
+    if (rst_n && spec_tvalid === 1'b1 && spec_tready !== 1'b1) begin
+      tready_low_run = tready_low_run + 1;
+      if (measuring) tready_low_cycles = tready_low_cycles + 1;
+      if (tready_low_run > tready_low_max) tready_low_max = tready_low_run;
+    end else begin
+      tready_low_run = 0;
+    end
+  end
+
+  // ==========================================================================
+  // PLAN
+  // ==========================================================================
+  // Cold-plasma delays relative to channel 0 at the top of the band, scaled
+  // so that the last trial of the lowest channel is the deepest delay a plan
+  // may have.
+  function automatic longint largest_coef();
+    return ((longint'(MAX_DELAY) + 1) * 65536 - 32768 - 1) / (NDM_MAX - 1);
+  endfunction
+
+  function automatic void make_coef();
+    real width;
+    real f_chan;
+    real f_top;
+    real f_bottom;
+    real span;
+    longint top;
+    width    = (F_HI - F_LO) / NCHAN;
+    f_top    = F_HI - 0.5 * width;
+    f_bottom = F_HI - (NCHAN - 0.5) * width;
+    span     = 1.0 / (f_bottom * f_bottom) - 1.0 / (f_top * f_top);
+    top      = largest_coef();
+    for (int c = 0; c < NCHAN; c++) begin
+      f_chan  = F_HI - (c + 0.5) * width;
+      coef[c] = 24'($rtoi(real'(top) * (1.0 / (f_chan * f_chan) - 1.0 / (f_top * f_top)) / span
+                          + 0.5));
+    end
+    coef[NCHAN-1] = 24'(top);
+  endfunction
+
+  function automatic int expected_max_delay();
+    longint best;
+    best = 0;
+    foreach (coef[c]) if (coef[c] > best) best = coef[c];
+    return int'((best * (NDM_MAX - 1) + 32768) >> 16);
+  endfunction
+
+  task automatic write_checked(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    u_axil.write(addr, data, resp);
+    if (resp !== RESP_OKAY)
+      fail($sformatf("write 0x%03h = 0x%08h: response %0d", addr, data, resp));
+  endtask
+
+  task automatic read_checked(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_axil.read(addr, data, resp);
+    if (resp !== RESP_OKAY) fail($sformatf("read 0x%03h: response %0d", addr, resp));
+  endtask
+
+  task automatic read_counter(input int index, output longint value);
+    logic [31:0] data;
+    read_checked(REG_CNT_BASE + 12'(4 * index), data);
+    value = longint'(data);
+  endtask
+
+  // Watchdog at the nominal period, then an observing plan with RFI excision on
+  task automatic program_plan();
+    logic [31:0] status;
+    logic [31:0] data;
+    read_checked(REG_BUILD, data);
+    if (data != {16'(NDM_MAX), 16'(NCHAN)}) fail($sformatf("BUILD 0x%08h", data));
+
+    write_checked(REG_FE_PERIOD, 32'(PERIOD));
+    write_checked(REG_FE_TIMEOUT, 32'(TIMEOUT));
+
+    make_coef();
+    for (int c = 0; c < NCHAN; c++) write_checked(REG_COEF_BASE + 12'(4 * c), 32'(coef[c]));
+
+    write_checked(REG_PLAN_NDM, NDM_MAX);
+    write_checked(REG_PLAN_DM0, 0);
+    write_checked(REG_PLAN_DECIM, 1);
+    write_checked(REG_PLAN_SK, 32'h0000_0108);  // SK on, M = 256
+    write_checked(REG_PLAN_SK_BOUNDS, 32'h1333_0E66);  // 0.9 to 1.2
+    write_checked(REG_PLAN_RFI, 32'h0000_2003);  // zero-DM and impulses, 2.0
+    write_checked(REG_CTRL, 32'(1 << CTRL_APPLY));
+
+    // Validation reads every COEF word once
+    u_src.wait_cycles(4 * NCHAN + 100);
+    read_checked(REG_STATUS, status);
+    if (status[STATUS_PLAN_ERR] || !status[STATUS_PENDING])
+      fail($sformatf("plan not pending after validation: STATUS 0x%08h", status));
+    read_checked(REG_MAX_DELAY, data);
+    if (data[15:0] != 16'(expected_max_delay()))
+      fail($sformatf("MAX_DELAY %0d, expected %0d", data[15:0], expected_max_delay()));
+    $display("plan: NDM %0d, largest COEF 0x%06h, largest delay %0d", NDM_MAX, coef[NCHAN-1],
+             data[15:0]);
+  endtask
+
+  // ==========================================================================
+  // SOURCE
+  // ==========================================================================
+  task automatic send_spectrum(input longint count);
+    logic [63:0] data;
+    int power;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      for (int i = 0; i < 8; i++) begin
+        power = $dist_normal(noise_seed, 64, 8);
+        if (power < 0) power = 0;
+        if (power > 255) power = 255;
+        data[8*i+:8] = 8'(power);
+      end
+      u_src.send_beat(data, beat == BEATS - 1, beat == 0 ? 48'(count) : 48'h0);
+    end
+  endtask
+
+  // Spectrum k starts in cycle start_cycle + k PERIOD, never later
+  task automatic run_source();
+    longint due;
+    wait (source_run);
+    for (int k = 0; !source_stop; k++) begin
+      due = start_cycle + longint'(k) * PERIOD;
+      while (cycle < due) @(negedge clk);
+      if (cycle != due) begin
+        if (late_starts == 0)
+          fail($sformatf("spectrum %0d starts in cycle %0d, due %0d", k, cycle, due));
+        late_starts++;
+      end
+      send_spectrum(FIRST_COUNT + k);
+      spectra_sent++;
+      if (spectra_sent % 50 == 0) $display("%0d spectra sent by cycle %0d", spectra_sent, cycle);
+    end
+    source_done = 1;
+  endtask
+
+  task automatic wait_mid_gap(input int k);
+    longint due;
+    due = start_cycle + longint'(k) * PERIOD + PERIOD / 2;
+    if (cycle > due) fail($sformatf("gap after spectrum %0d already passed", k));
+    while (cycle < due) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // MEASUREMENT
+  // ==========================================================================
+  task automatic measure();
+    logic [31:0] status;
+    longint applied;
+    longint value;
+    longint count[NCNT];
+    int switched;  // spectrum after whose gap the switch was seen
+    int first;  // first measured spectrum
+    real occupancy;
+    longint lost;
+    longint fills;
+
+    // Lead-in until the plan has switched in every unit
+    switched = -1;
+    for (int k = 0; k < LEAD_IN_LIMIT && switched < 0; k++) begin
+      wait_mid_gap(k);
+      read_counter(CNT_PLAN_APPLIED, applied);
+      read_checked(REG_STATUS, status);
+      if (applied == 1 && status[STATUS_ACTIVE] && !status[STATUS_BUSY] &&
+          !status[STATUS_PENDING])
+        switched = k;
+    end
+    if (switched < 0) begin
+      fail($sformatf("plan not switched after %0d spectra", LEAD_IN_LIMIT));
+      return;
+    end
+    $display("plan switched by spectrum %0d", switched);
+
+    // No loss in the lead-in either
+    read_counter(CNT_FE_SPECTRA, value);
+    if (value != switched + 1)
+      fail($sformatf("lead-in: FE_SPECTRA %0d, %0d spectra sent", value, switched + 1));
+
+    // Interval from the gap after spectrum first - 1 to the gap after the last
+    first = switched + 2;
+    wait_mid_gap(first - 1);
+    write_checked(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
+    measuring = 1;
+    wait_mid_gap(first + spectra - 1);
+    read_counter(CNT_CYCLES, count[CNT_CYCLES]);
+    read_counter(CNT_DD_BUSY, count[CNT_DD_BUSY]);
+    measuring = 0;
+    foreach (count[i]) begin
+      if (i == CNT_CYCLES || i == CNT_DD_BUSY) continue;
+      read_counter(i, count[i]);
+    end
+    read_checked(REG_STATUS, status);
+
+    // Figures
+    $display("interval: spectra %0d to %0d, %0d cycles", first, first + spectra - 1,
+             count[CNT_CYCLES]);
+    $display("FE_SPECTRA %0d  FE_SHORT %0d  FE_LONG %0d  FE_LATE %0d  FE_STRAY %0d  FE_RESYNC %0d",
+             count[CNT_FE_SPECTRA], count[CNT_FE_SHORT], count[CNT_FE_LONG], count[CNT_FE_LATE],
+             count[CNT_FE_STRAY], count[CNT_FE_RESYNC]);
+    $display("FE_GAP_FILL %0d  FE_TIMEOUT_FILL %0d  NORM_SPECTRA %0d  NORM_IDLE_DROP %0d",
+             count[CNT_FE_GAP_FILL], count[CNT_FE_TIMEOUT_FILL], count[CNT_NORM_SPECTRA],
+             count[CNT_NORM_IDLE_DROP]);
+    $display("DD_SWEEPS %0d  DD_BUSY %0d  DD_STALL %0d  CYCLES %0d", count[CNT_DD_SWEEPS],
+             count[CNT_DD_BUSY], count[CNT_DD_STALL], count[CNT_CYCLES]);
+    $display("RFI_SK_FLAG %0d  RFI_IMPULSE %0d  SNR_HITS %0d  CL_RECORDS %0d  PLAN_APPLIED %0d",
+             count[CNT_RFI_SK_FLAG], count[CNT_RFI_IMPULSE], count[CNT_SNR_HITS],
+             count[CNT_CL_RECORDS], count[CNT_PLAN_APPLIED]);
+    $display("tready low: %0d cycles in the interval, longest %0d on one beat, %0d late starts",
+             tready_low_cycles, tready_low_max, late_starts);
+
+    occupancy = count[CNT_CYCLES] > 0 ? real'(count[CNT_DD_BUSY]) / real'(count[CNT_CYCLES]) : 1.0;
+    fills = count[CNT_FE_GAP_FILL] + count[CNT_FE_TIMEOUT_FILL];
+    lost = longint'(spectra) - count[CNT_FE_SPECTRA];
+    if (count[CNT_FE_SPECTRA] + fills > count[CNT_NORM_SPECTRA])
+      lost += count[CNT_FE_SPECTRA] + fills - count[CNT_NORM_SPECTRA];
+    if (lost < 0) lost = -lost;
+    $display("target1 occupancy %0.4f (target <= %0.2f)", occupancy, OCCUPANCY_TARGET);
+    $display("target1 spectra lost %0d (target 0)", lost);
+
+    // Checks
+    if (count[CNT_CYCLES] < longint'(spectra) * PERIOD - 16 ||
+        count[CNT_CYCLES] > longint'(spectra) * PERIOD + 16)
+      fail($sformatf("CYCLES %0d over %0d periods", count[CNT_CYCLES], spectra));
+    if (!(occupancy <= OCCUPANCY_TARGET))
+      fail($sformatf("occupancy %0.4f above %0.2f", occupancy, OCCUPANCY_TARGET));
+    if (lost != 0) fail($sformatf("%0d spectra lost", lost));
+    if (count[CNT_FE_SPECTRA] != spectra)
+      fail($sformatf("FE_SPECTRA %0d, %0d spectra sent", count[CNT_FE_SPECTRA], spectra));
+    foreach (count[i])
+      if (i inside {CNT_FE_SHORT, CNT_FE_LONG, CNT_FE_LATE, CNT_FE_GAP_FILL, CNT_FE_TIMEOUT_FILL,
+                    CNT_FE_RESYNC, CNT_FE_STRAY, CNT_NORM_IDLE_DROP, CNT_PLAN_REFUSED}
+          && count[i] != 0)
+        fail($sformatf("counter %0d is %0d, expected 0", i, count[i]));
+    if (count[CNT_NORM_SPECTRA] != spectra)
+      fail($sformatf("NORM_SPECTRA %0d, %0d spectra after the switch", count[CNT_NORM_SPECTRA],
+                     spectra));
+    if (4 * count[CNT_DD_SWEEPS] < count[CNT_NORM_SPECTRA] - 4 ||
+        4 * count[CNT_DD_SWEEPS] > count[CNT_NORM_SPECTRA] + 4)
+      fail($sformatf("DD_SWEEPS %0d for %0d spectra", count[CNT_DD_SWEEPS],
+                     count[CNT_NORM_SPECTRA]));
+    if (tready_low_max > TREADY_LOW_LIMIT)
+      fail($sformatf("o_spec_tready low for %0d cycles on one beat", tready_low_max));
+    if (!status[STATUS_ACTIVE] || status[STATUS_PLAN_ERR] || status[STATUS_BUSY])
+      fail($sformatf("STATUS 0x%08h at the end", status));
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  initial run_source();
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("SPECTRA=%d", spectra)) spectra = MIN_SPECTRA;
+    void'($urandom(seed));
+    noise_seed = int'($urandom());
+    u_sink.set_ready(100, int'(seed));
+    cycle_limit = (LEAD_IN_LIMIT + longint'(spectra) + 4) * PERIOD + 50_000;
+    $display("occupancy: NCHAN %0d, NDM_MAX %0d, %0d spectra, period %0d, seed %0d", NCHAN,
+             NDM_MAX, spectra, PERIOD, seed);
+
+    @(negedge clk);
+    check_en = 1'b1;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    program_plan();
+    start_cycle = cycle + 16;
+    source_run  = 1;
+    measure();
+    source_stop = 1;
+    wait (source_done);
+
+    // Target 1 holds only for the full build over at least its 300 spectra
+    if (NCHAN != FULL_NCHAN || NDM_MAX != FULL_NDM)
+      fail($sformatf("build %0d/%0d is not the full build", NCHAN, NDM_MAX));
+    if (spectra < MIN_SPECTRA)
+      fail($sformatf("%0d spectra measured, Target 1 needs %0d", spectra, MIN_SPECTRA));
+
+    errors += u_axil.errors + u_checks.errors;
+    if (errors > 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
