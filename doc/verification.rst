@@ -214,8 +214,9 @@ hexadecimal unless marked decimal.
 
 Register accesses are issued in file order. The accesses of one ``ORD`` are
 made after the last beat of spectrum ``ORD - 1`` and before the first beat of
-spectrum ``ORD``, and the ``IDLE`` count of that beat starts when they have
-completed. ``ORD`` of a trigger is the latest input spectrum whose last beat
+spectrum ``ORD``. The ``IDLE`` count of that beat runs while they are made,
+and the beat waits for them only if they take longer, because accesses take
+no time in the model. ``ORD`` of a trigger is the latest input spectrum whose last beat
 comes no later than the moment the model makes the trigger due, and
 ``BOUND`` carries the requirement's bound of ``W + 8`` decimated periods from
 the last input spectrum of the batch that holds the cluster's first hit. A
@@ -226,6 +227,128 @@ input, the cycle in which a first beat with ``IDLE`` 0 would be sent. With the
 sink stalled, the FIFO and its output stage hold 33 records. The
 model assumes the sink drains at once outside the stall window, so a stall
 case keeps every record release well away from both ends of the window.
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/tb``) drives ``igz_frb_stream`` through its
+ports only. It holds a spectrum source, an AXI4-Lite master, a candidate
+sink, a passive scoreboard and a module of port assertions. Every bus model
+drives on the falling edge and samples on the rising edge. The sources are
+listed in ``dv/tb/files.f``. The directed register tests are in
+``dv/tests/regs`` and are included into the testbench.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - plusarg
+     - meaning
+     - default
+   * - ``+TEST=case|regs``
+     - replay a case bundle, or run the register tests
+     - ``case``
+   * - ``+CASE=DIR``
+     - case bundle folder
+     - required for ``case``
+   * - ``+SEED=N``
+     - seed of the bench's own random choices
+     - 1
+   * - ``+SINK_READY=P``
+     - percent of cycles with ``i_cand_tready`` high
+     - 100
+   * - ``+GAP_PCT=P``, ``+GAP_MAX=N``
+     - extra idle cycles (1 to N) ahead of P percent of the beats
+     - off
+   * - ``+AXIL_DELAY=N``
+     - random wait of 0 to N cycles before ``bready`` and ``rready``
+     - 0
+   * - ``+RESET_AT=C``, ``+RESET_LEN=L``
+     - reset for L cycles at cycle C, then the whole case again
+     - off, 3
+
+Case replay
+~~~~~~~~~~~
+
+Cycle 0 of the input timeline is the first rising edge after reset. A beat
+with IDLE n is offered n cycles after the previous beat was taken (the first
+beat at cycle n) and held until ``o_spec_tready``. A register access with ordinal k is issued
+once k spectra have been sent, and spectrum k is not started before it has
+completed. Ordinals -1 and 0 both come before the first beat. In the
+sink-stall case ``tready`` is low from cycle ``stall_from`` of the input
+timeline for ``stall_cycles`` cycles. The
+ordinal in ``triggers.txt`` is decimal.
+
+We check:
+
+* every record against ``records.txt``, in order and bit for bit;
+* ``tlast`` on the second beat only, and the beat held until ``tready``;
+* record spectrum counters never going backward, unless the input restarts
+  its numbering (a first-beat counter more than 8 below the highest so far);
+* each ``o_trig`` pulse no later than its bound, one cycle wide, and the
+  number of pulses;
+* the counters of ``counters.txt``, read over AXI4-Lite after the drain;
+* every register read of ``regs.txt`` and an OKAY response to every access;
+* ready outputs low in every reset cycle (from the second cycle of the
+  reset at power-up), the other outputs low from the second reset cycle,
+  and no unknown control output out of reset.
+
+A case ends after ``drain`` cycles past its last beat. The watchdog stops the
+run at twice the cycles of the input, drain and stall plus 20,000, or at
+``max_cycles`` when the bundle gives it.
+
+Sink stall
+~~~~~~~~~~
+
+The received
+records must be the expected ones with some dropped. The first record after
+each gap must carry ``OVERFLOW``, ``CL_FIFO_DROP`` must equal the model's
+count plus the records dropped, and ``CL_RECORDS`` must fall by the same
+number.
+
+Reset in mid-case
+~~~~~~~~~~~~~~~~~
+
+The model does not cover a reset inside a case, so the bench cuts the case,
+applies reset, and in the first cycle after it offers an AXI4-Lite write, a
+read of ``ID`` and a one-beat spectrum together. It then checks every
+register against its reset value (``FE_SHORT`` reads 1), clears the
+counters and replays the whole case, which must match the bundle exactly. A
+record or trigger before the first spectrum of the replay is a leak.
+
+Register tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - reset values
+     - every register after reset, with the first-cycle accesses above
+   * - access types
+     - RW fields and unused bits, RO and WO registers, W1C, byte strobes, AW
+       and W apart by up to 3 cycles in either order, ``COEF`` and ``MASK``
+       beyond ``NCHAN``, a read beside a write of the same register
+   * - decode errors
+     - DECERR for reads and writes in every hole of the map
+   * - refusals
+     - each ``CAUSE``, each pair of neighbouring causes for the priority
+       order, a largest delay of 2,041 refused and ``MAX_DELAY``
+   * - busy plan
+     - a largest delay of 2,040 accepted and pending without input, then
+       shadow writes and APPLY back to back while spectra flow: SLVERR and
+       ``REG_REFUSED`` for each until ``BUSY`` clears, the shadow unchanged,
+       ``REG_REFUSED`` read beside its increment
+   * - clear race
+     - ``CYCLES`` after ``CNT_CLEAR`` at six spacings
+   * - interrupt race
+     - ``PLAN_ERROR`` raised under back-to-back W1C writes at eight phases,
+       ``o_irq`` seen high after every refusal
+
+The testbench runs under the simulator and under Verilator 5.052, which
+measures coverage. From the ports the same-cycle rule of a counter clear can
+only be seen as a fixed offset between the clear and the read, so a clear
+that wins over the increment is not caught at the top level.
 
 Top-level tests of the stream variant
 -------------------------------------
