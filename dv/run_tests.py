@@ -51,17 +51,23 @@ def run_test(name, kind, target, args, out_dir):
         cmd = sim + ["-f", f"{target}/files.f", "--top", top]
         code, took = run(cmd, log, args.timeout)
     elif kind == "top":
-        case = Path(target).stem
-        bundle = out_dir / "cases" / case
-        gen = [sys.executable, "-m", "igz_model", "gen", "--case", target, "--out", str(bundle)]
-        env_log = out_dir / f"{name}.gen.log"
-        code, took = run(gen, env_log, args.timeout)
-        if code != 0:
-            Path(log).write_text(Path(env_log).read_text(errors="replace")
-                                 + "\ncase generation failed\n")
-            return name, False, took
+        words = target.split()
+        plusargs = [word for word in words if word.startswith("+")]
+        cases = [word for word in words if not word.startswith("+")]
+        took = 0.0
+        if cases:
+            bundle = out_dir / "cases" / name
+            gen = [sys.executable, "-m", "igz_model", "gen", "--case", cases[0], "--out",
+                   str(bundle)]
+            gen_log = out_dir / f"{name}.gen.log"
+            code, took = run(gen, gen_log, args.timeout)
+            if code != 0:
+                Path(log).write_text(Path(gen_log).read_text(errors="replace")
+                                     + "\ncase generation failed\n")
+                return name, False, took
+            plusargs.append(f"+CASE={bundle}")
         cmd = sim + ["-f", f"rtl/igz_frb_{args.variant}.f", "-f", "dv/tb/files.f",
-                     "--top", "tb_top", f"+CASE={bundle}"]
+                     "--top", "tb_top"] + plusargs
         if args.random_start:
             cmd += shlex.split(args.random_start) + [f"igz_frb_{args.variant}"]
         code, more = run(cmd, log, args.timeout)
