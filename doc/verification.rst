@@ -420,6 +420,26 @@ and the final counters of each bundle.
    * - ``dead_channel``
      - a channel that goes flat is marked dead and counted once
 
+Planned tests of the packet variant
+-----------------------------------
+
+The packet variant is specified in the interface note and not yet built. Its
+tests will replay frames built with scapy, with loss, reordering, duplicates
+and bad checksums, and will add these cases to the list above:
+
+* every drop cause of the frame checks, one frame each, with the counters;
+* displacement 2 reordered at ``DECIM`` 1 and displacement 8 at ``DECIM`` 8,
+  and displacement 3 at ``DECIM`` 1 counted as a loss and a late drop, with
+  the trigger of a pulse behind the lost packet within ``W + 8``;
+* two adjacent losses at ``DECIM`` 1, where each number's deadline advances by
+  one period, so the second loss costs no more than the first;
+* two stale packets far below ``E`` arriving back to back while live traffic
+  flows: both are dropped, ``E`` does not move and the search is not blanked;
+* a source restart from 0, a single stray packet far above and far below,
+  and a loss of the first packets after reset;
+* a SymbiYosys proof at a window of 2 to 4 that every sequence number from
+  ``E`` onward leaves exactly once, as data or as fill, and in order.
+
 Model self-tests
 ----------------
 
