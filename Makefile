@@ -8,6 +8,7 @@ JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
 
 include tools/tools.mk
+include dv/coverage/coverage.mk
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c

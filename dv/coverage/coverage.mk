@@ -1,0 +1,9 @@
+# LINE AND BRANCH COVERAGE
+JOBS   ?= $(shell nproc)
+SEED   ?= 1
+PYTHON ?= python3
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/run.py --variant $(or $(VARIANT),stream) --seed $(SEED) \
+	    --jobs $(JOBS) --params "$(PARAMS_test)"

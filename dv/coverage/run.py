@@ -1,0 +1,543 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "-Wno-fatal"]
+# Off by default: random contents at time zero send combinational logic down
+# arms that no reset state reaches, and those hits would count as covered.
+RANDOM_START_BUILD = ["--x-assign", "unique", "--x-initial", "unique"]
+
+# The generated C++ is large and most binaries run for seconds, so the
+# compiler's light optimization levels save more time than they cost.
+MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+RTL_GLOB = "rtl/igz_*.sv"
+TARGET = 90.0
+
+
+# ==========================================================================
+# TEST LIST
+# ==========================================================================
+def read_table(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            rows.append(line.split(None, 2))
+    return rows
+
+
+class Build:
+    def __init__(self, name, top, file_lists, params=(), random_start=False):
+        self.name = name
+        self.top = top
+        self.file_lists = file_lists
+        self.params = list(params)
+        self.random_start = random_start
+        self.dir = None
+        self.ok = False
+        self.error = ""
+
+
+class Run:
+    def __init__(self, name, build, plusargs=(), case=None):
+        self.name = name
+        self.build = build
+        self.plusargs = list(plusargs)
+        self.case = case
+        self.state = "FAIL"
+        self.error = ""
+        self.seconds = 0.0
+        self.dat = None
+
+
+def collect(args):
+    builds = {}
+    runs = []
+    listed = read_table(Path(args.list)) if Path(args.list).exists() else []
+
+    # Unit benches: every folder, named as in the list where listed
+    unit_names = {}
+    for row in listed:
+        if row[1] == "unit" and len(row) > 2:
+            unit_names[(ROOT / row[2].split()[0]).resolve()] = row[0]
+    folders = {path.resolve() for path in (ROOT / "dv/unit").glob("*/") if path.is_dir()}
+    folders |= set(unit_names)
+    for folder in sorted(folders):
+        name = unit_names.get(folder, folder.name)
+        build = Build(name, "tb_" + folder.name, [folder / "files.f"])
+        builds[name] = build
+        runs.append(Run(name, build))
+
+    # Top-level cases share one binary
+    variant_list = ROOT / f"rtl/igz_frb_{args.variant}.f"
+    top_rows = [row for row in listed if row[1] == "top"]
+    if top_rows:
+        top = Build("tb_top", "tb_top", [variant_list, ROOT / "dv/tb/files.f"],
+                    random_start=args.random_start)
+        builds[top.name] = top
+        for row in top_rows:
+            words = row[2].split() if len(row) > 2 else []
+            plusargs = [word for word in words if word.startswith("+")]
+            cases = [ROOT / word for word in words if not word.startswith("+")]
+            runs.append(Run(row[0], top, plusargs, cases[0] if cases else None))
+
+    # Full-design benches with a top of their own
+    for row in listed:
+        if row[1] == "system":
+            folder, _, top_name = (row[2] if len(row) > 2 else "").partition(":")
+            build = Build(row[0], top_name or "(none)", [variant_list, ROOT / folder / "files.f"])
+            builds[row[0]] = build
+            runs.append(Run(row[0], build))
+
+    others = [row[0] for row in listed if row[1] in ("pytest", "script")]
+    unknown = [f"{row[0]} has the unknown kind '{row[1]}'" for row in listed
+               if row[1] not in ("unit", "top", "system", "pytest", "script")]
+    unique = {}
+    for run in runs:
+        if run.name in unique:
+            unknown.append(f"{run.name} is listed twice, only its first entry ran")
+        else:
+            unique[run.name] = run
+    return builds, list(unique.values()), others, unknown
+
+
+# ==========================================================================
+# BUILD AND RUN
+# ==========================================================================
+def call(cmd, log, timeout, cwd=ROOT):
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write("$ " + " ".join(shlex.quote(str(word)) for word in cmd) + "\n")
+        out.flush()
+        try:
+            code = subprocess.run([str(word) for word in cmd], cwd=cwd, stdout=out,
+                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+            code = -1
+        except OSError as error:
+            out.write(f"\n{error}\n")
+            code = -2
+    return code, time.monotonic() - start
+
+
+def first_error(log):
+    lines = Path(log).read_text(errors="replace").splitlines()
+    tail = [line for line in lines if line.strip()]
+    for line in lines:
+        if line.startswith("Traceback"):
+            return tail[-1].strip()[:240]
+        if re.search(r"%(Error|Fatal)|wall-clock limit", line):
+            return line.strip()[:240]
+    for line in lines:
+        if re.search(r"\b(error|FAIL)\b", line, re.IGNORECASE):
+            return line.strip()[:240]
+    return tail[-1].strip()[:240] if tail else "no output"
+
+
+def build_one(build, out_dir, jobs, timeout):
+    build.dir = out_dir / "obj" / build.name
+    log = out_dir / "logs" / f"{build.name}.build.log"
+    missing = [str(path.relative_to(ROOT)) for path in build.file_lists if not path.exists()]
+    if missing:
+        log.write_text(f"missing file list: {' '.join(missing)}\n")
+        build.error = f"missing file list {' '.join(missing)}"
+        return build
+    if build.dir.exists():
+        shutil.rmtree(build.dir)
+    build.dir.mkdir(parents=True)
+    cmd = VERILATOR + ["-j", str(jobs), "--build-jobs", str(jobs), "-MAKEFLAGS", MAKE_OPT,
+                       "--Mdir", build.dir, "--top-module", build.top]
+    if build.random_start:
+        cmd += RANDOM_START_BUILD
+    cmd += [f"-G{param}" for param in build.params]
+    for path in build.file_lists:
+        cmd += ["-f", path.relative_to(ROOT)]
+    code, _ = call(cmd, log, timeout)
+    build.ok = code == 0 and (build.dir / f"V{build.top}").exists()
+    if not build.ok:
+        build.error = first_error(log)
+    return build
+
+
+def run_one(run, out_dir, seed, timeout):
+    log = out_dir / "logs" / f"{run.name}.log"
+    if not run.build.ok:
+        log.write_text(f"not run: {run.build.name} did not build\n")
+        run.error = f"{run.build.name} did not build: {run.build.error}"
+        return run
+    run_dir = out_dir / "runs" / run.name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    dat = run_dir / "coverage.dat"
+    dat.unlink(missing_ok=True)
+    cmd = [run.build.dir / f"V{run.build.top}", f"+verilator+seed+{seed}",
+           f"+verilator+coverage+file+{dat}"]
+    if run.build.random_start:
+        cmd.append("+verilator+rand+reset+2")
+    took = 0.0
+
+    if run.case is not None:
+        bundle = run_dir / "bundle"
+        gen_log = out_dir / "logs" / f"{run.name}.gen.log"
+        code, took = call([sys.executable, "-m", "igz_model", "gen", "--case", run.case,
+                           "--out", bundle], gen_log, timeout)
+        if code != 0:
+            log.write_text(gen_log.read_text(errors="replace") + "\ncase generation failed\n")
+            run.error = "case generation failed: " + first_error(gen_log)
+            run.seconds = took
+            return run
+        cmd.append(f"+CASE={bundle}")
+    cmd += run.plusargs
+
+    code, more = call(cmd, log, timeout, cwd=run_dir)
+    run.seconds = took + more
+    lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
+    if code == 0 and "PASS" in lines and "FAIL" not in lines and dat.exists():
+        run.state = "PASS"
+    elif code == 0 and "PASS" in lines and not dat.exists():
+        run.error = "passed but wrote no coverage data"
+    else:
+        run.error = first_error(log)
+    if dat.exists():
+        run.dat = dat
+    return run
+
+
+# ==========================================================================
+# COVERAGE DATA
+# ==========================================================================
+def parse_dat(path):
+    points = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = pattern.match(line)
+        if not match:
+            if line.strip() and not line.startswith("#"):
+                raise ValueError(f"{path}: unreadable line '{line[:80]}'")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                      if "\x02" in item)
+        kind = fields.get("t", "")
+        if kind not in ("line", "branch"):
+            continue
+        source = Path(fields.get("f", ""))
+        if not source.is_absolute():
+            source = ROOT / source
+        try:
+            source = source.resolve().relative_to(ROOT)
+        except ValueError:
+            continue
+        spans = []
+        for part in fields.get("S", "").split(","):
+            if "-" in part:
+                low, high = part.split("-", 1)
+                spans.extend(range(int(low), int(high) + 1))
+            elif part.isdigit():
+                spans.append(int(part))
+        key = (str(source), int(fields.get("l", 0)), int(fields.get("n", 0)), kind,
+               fields.get("o", ""))
+        count, lines = points.get(key, (0, set()))
+        points[key] = (count + int(match.group(2)), lines | set(spans))
+    return points
+
+
+# ==========================================================================
+# EXCLUSIONS
+# ==========================================================================
+def read_exclusions(path):
+    entries = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ", 2)]
+        if len(fields) != 3 or not all(fields):
+            raise ValueError(f"{path}:{number}: want 'files | selector | reason'")
+        entries.append((number, fields[0], fields[1], fields[2]))
+    return entries
+
+
+def select_lines(text, selector):
+    lines = text.splitlines()
+    chosen = set()
+    if selector == "`ifndef SYNTHESIS":
+        depth = 0
+        inside = 0
+        for number, line in enumerate(lines, 1):
+            word = line.strip().split(None, 1)[0] if line.strip() else ""
+            if word in ("`ifdef", "`ifndef"):
+                depth += 1
+                if not inside and line.strip().startswith("`ifndef SYNTHESIS"):
+                    inside = depth
+            if inside:
+                chosen.add(number)
+            if word == "`endif":
+                if inside == depth:
+                    inside = 0
+                depth -= 1
+        return chosen
+    match = re.fullmatch(r"from /(.+)/ to /(.+)/", selector)
+    if match:
+        start, end = re.compile(match.group(1)), re.compile(match.group(2))
+        opened = 0
+        for number, line in enumerate(lines, 1):
+            if opened:
+                chosen.add(number)
+                if end.search(line):
+                    opened = 0
+            elif start.search(line):
+                chosen.add(number)
+                opened = number
+        return chosen
+    match = re.fullmatch(r"line /(.+)/", selector)
+    if match:
+        pattern = re.compile(match.group(1))
+        return {number for number, line in enumerate(lines, 1) if pattern.search(line)}
+    raise ValueError(f"unknown selector '{selector}'")
+
+
+def excluded_lines(entries, files):
+    excluded = {name: set() for name in files}
+    stale = []
+    for number, pattern, selector, _ in entries:
+        hits = 0
+        for name in files:
+            if fnmatch.fnmatch(name, pattern):
+                chosen = select_lines((ROOT / name).read_text(errors="replace"), selector)
+                excluded[name] |= chosen
+                hits += len(chosen)
+        if hits == 0:
+            stale.append(f"exclusion on line {number} ({pattern} | {selector}) matches nothing")
+    return excluded, stale
+
+
+# ==========================================================================
+# FIGURES
+# ==========================================================================
+# A source line counts once and is covered when any point that spans it was
+# hit. Every point other than a plain block is one outcome of a decision: an
+# if or else arm, a case item, or one side of a ?: operator.
+def figures(points, census, files, excluded):
+    per_file = {name: {"lines": {}, "branches": {}, "dropped": 0} for name in files}
+    for key in set(points) | set(census):
+        source, line, _, kind, comment = key
+        if source not in per_file:
+            continue
+        count, spans = points.get(key, (0, set()))
+        spans = spans | census.get(key, (0, set()))[1]
+        entry = per_file[source]
+        if line in excluded[source]:
+            entry["dropped"] += 1
+            continue
+        for number in spans - excluded[source]:
+            entry["lines"][number] = entry["lines"].get(number, 0) + count
+        if not (kind == "line" and comment == "block"):
+            entry["branches"][key] = count
+    return per_file
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def report(per_file, out_dir):
+    rows = []
+    uncovered = []
+    line_hit = line_all = branch_hit = branch_all = 0
+    for name in sorted(per_file):
+        entry = per_file[name]
+        lines, branches = entry["lines"], entry["branches"]
+        if not lines and not branches:
+            rows.append(f"{name:28s} {'no coverage points':>20s}")
+            continue
+        lhit = sum(1 for count in lines.values() if count)
+        bhit = sum(1 for count in branches.values() if count)
+        line_hit += lhit
+        line_all += len(lines)
+        branch_hit += bhit
+        branch_all += len(branches)
+        rows.append(f"{name:28s} {lhit:6d}/{len(lines):<6d} {percent(lhit, len(lines)):6.1f}%"
+                    f"  {bhit:6d}/{len(branches):<6d} {percent(bhit, len(branches)):6.1f}%"
+                    f"  {entry['dropped']:5d}")
+        for number in sorted(number for number, count in lines.items() if not count):
+            uncovered.append(f"{name}:{number}: line")
+        for key in sorted(key for key, count in branches.items() if not count):
+            uncovered.append(f"{name}:{key[1]}:{key[2]}: branch {key[4]}")
+    head = f"{'file':28s} {'lines':>14s} {'':7s}  {'branches':>14s} {'':7s}  {'excl.':>5s}"
+    total = (f"{'total':28s} {line_hit:6d}/{line_all:<6d} {percent(line_hit, line_all):6.1f}%"
+             f"  {branch_hit:6d}/{branch_all:<6d} {percent(branch_hit, branch_all):6.1f}%")
+    (out_dir / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
+    return [head] + rows + [total], percent(line_hit, line_all), percent(branch_hit, branch_all)
+
+
+# ==========================================================================
+# MAIN
+# ==========================================================================
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.txt"))
+    parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
+    parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
+    parser.add_argument("--variant", default="stream")
+    parser.add_argument("--params", default="", help="parameters of the census build")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--out", default=str(ROOT / "build/coverage"))
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--target", type=float, default=TARGET)
+    parser.add_argument("--random-start", action="store_true",
+                        help="start top-level cases from random register contents")
+    args = parser.parse_args()
+
+    out_dir = Path(args.out).resolve()
+    (out_dir / "logs").mkdir(parents=True, exist_ok=True)
+    os.environ["PYTHONPATH"] = str(ROOT / "dv/model") + os.pathsep + os.environ.get("PYTHONPATH", "")
+    problems = []
+
+    for tool in ("verilator", "verilator_coverage"):
+        if shutil.which(tool) is None:
+            print(f"missing tool: {tool}")
+            print("0 passed, 1 failed")
+            return 1
+
+    builds, runs, others, unknown = collect(args)
+    problems += unknown
+    known = {row[0]: " ".join(row[1:]) for row in read_table(Path(args.known))} \
+        if Path(args.known).exists() else {}
+
+    # Every line of the variant's RTL, counted or not, comes from a build of
+    # the bare top whose counts are thrown away.
+    census = Build("census", f"igz_frb_{args.variant}", [ROOT / f"rtl/igz_frb_{args.variant}.f"],
+                   params=args.params.split())
+    everything = list(builds.values()) + [census]
+
+    # BUILDS
+    workers = max(1, min(len(everything), args.jobs // 2))
+    per_build = max(1, args.jobs // workers)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        list(pool.map(lambda build: build_one(build, out_dir, per_build, args.build_timeout),
+                      everything))
+    for build in everything:
+        state = "built" if build.ok else "BUILD FAILED"
+        print(f"{state:12s} {build.name:24s} {out_dir / 'logs' / (build.name + '.build.log')}")
+
+    # RUNS
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, run, out_dir, args.seed, args.timeout) for run in runs]
+        for future in concurrent.futures.as_completed(futures):
+            run = future.result()
+            if run.state != "PASS" and run.name in known:
+                run.state = "KNOWN"
+            print(f"{run.state:12s} {run.name:24s} {run.seconds:7.1f} s   "
+                  f"{out_dir / 'logs' / (run.name + '.log')}", flush=True)
+
+    census_points = {}
+    points = {}
+    if census.ok:
+        census_dat = out_dir / "runs" / "census" / "coverage.dat"
+        census_dat.parent.mkdir(parents=True, exist_ok=True)
+        census_dat.unlink(missing_ok=True)
+        call([census.dir / f"V{census.top}", f"+verilator+coverage+file+{census_dat}"],
+             out_dir / "logs" / "census.log", args.timeout, cwd=census_dat.parent)
+        if census_dat.exists():
+            try:
+                census_points = parse_dat(census_dat)
+            except ValueError as error:
+                census.ok = False
+                census.error = str(error)
+        else:
+            census.ok = False
+            census.error = "the census binary wrote no coverage data"
+    if not census.ok:
+        problems.append(f"census build of igz_frb_{args.variant}: {census.error}")
+
+    # MERGE
+    merged = out_dir / "merged.dat"
+    merged.unlink(missing_ok=True)
+    dats = [str(run.dat) for run in runs if run.dat]
+    if dats:
+        code, _ = call(["verilator_coverage", "--write", merged] + dats,
+                       out_dir / "logs" / "merge.log", args.timeout)
+        if code != 0 or not merged.exists():
+            problems.append("verilator_coverage could not merge the coverage data")
+        else:
+            shutil.rmtree(out_dir / "annotated", ignore_errors=True)
+            call(["verilator_coverage", "--annotate", out_dir / "annotated", "--annotate-min", "1",
+                  merged], out_dir / "logs" / "annotate.log", args.timeout)
+    else:
+        problems.append("no bench wrote coverage data")
+    if merged.exists():
+        try:
+            points = parse_dat(merged)
+        except ValueError as error:
+            problems.append(str(error))
+
+    # FIGURES
+    files = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob(RTL_GLOB))
+    try:
+        excluded, stale = excluded_lines(read_exclusions(args.exclusions), files)
+    except (OSError, ValueError) as error:
+        print(f"exclusions unreadable: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    problems += stale
+    per_file = figures(points, census_points, files, excluded)
+    table, line_pct, branch_pct = report(per_file, out_dir)
+    print()
+    print("\n".join(table))
+    (out_dir / "report.txt").write_text("\n".join(table) + "\n")
+
+    # VERDICT
+    failed = [run for run in runs if run.state == "FAIL"]
+    for run in failed:
+        print(f"failed under Verilator: {run.name}: {run.error}")
+    for run in runs:
+        if run.state == "KNOWN":
+            print(f"known issue, not counted: {run.name}: {known[run.name]} ({run.error})")
+    for name in others:
+        print(f"not a bench, not run here: {name}")
+    variant_files = set()
+    variant_list = ROOT / f"rtl/igz_frb_{args.variant}.f"
+    if variant_list.exists():
+        variant_files = {line.strip() for line in variant_list.read_text().splitlines()}
+    unbuilt = []
+    for name, entry in sorted(per_file.items()):
+        if entry["lines"] or entry["branches"]:
+            continue
+        if name not in variant_files:
+            print(f"not counted, outside the {args.variant} build: {name}")
+        elif census.ok:
+            print(f"not counted, no procedural code: {name}")
+        else:
+            unbuilt.append(Path(name).name)
+    if unbuilt:
+        problems.append(f"not counted, no build elaborated them: {' '.join(unbuilt)}")
+    for problem in problems:
+        print(problem)
+    below = line_pct < args.target or branch_pct < args.target
+    print(f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {args.target:.0f}%: "
+          f"{'missed' if below else 'met'}")
+    print(f"uncovered lines and branches: {out_dir / 'uncovered.txt'}")
+
+    checks_failed = len(failed) + int(below) + int(bool(problems))
+    checks_passed = sum(1 for run in runs if run.state == "PASS") + int(not below) \
+        + int(not problems)
+    print(f"coverage: {checks_passed} passed, {checks_failed} failed")
+    return 1 if checks_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
