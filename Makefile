@@ -74,3 +74,10 @@ clean:
 # PLANTED FAULTS, each on a copy of the RTL
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" --jobs $(JOBS)
+
+# EQUIVALENCE PROOFS OF THE PLANTED FAULTS THAT SURVIVE (outside CI, minutes each)
+mutant-proofs:
+	@set -e; grep -v '^#' dv/mutants/proved.txt | while read id job; do \
+	    echo "prove $$id $$job"; \
+	    eqy -f -j $(JOBS) -d build/proofs/$$id/eqy $$job; \
+	done

@@ -447,6 +447,10 @@ no others, have been sent.
    * - ``storm``
      - four hits on each of 64 DMs in four batches back to back, the storm
        and its end
+   * - ``storm_close_order``
+     - a one-batch storm that ends with the last of its 16 clusters, with one
+       queue entry free, so the cluster record is kept and the storm record
+       dropped
    * - ``fifo_overflow``
      - 60 records with the sink stalled, then drained
    * - ``reset_mid``

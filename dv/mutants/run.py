@@ -78,6 +78,7 @@ def main():
 
     enabled = set(read_pairs(HERE / "enabled.txt"))
     waived = read_pairs(HERE / "waived.txt")
+    proved = read_pairs(HERE / "proved.txt")
     rows = [row for row in read_rows() if row["test"] in enabled]
     if not rows:
         print("no planted fault has an enabled test")
@@ -88,13 +89,15 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state in pool.map(lambda r: run_row(r, args), rows):
             note = ""
-            if state == "SURVIVED" and row["id"] in waived:
+            if state == "SURVIVED" and row["id"] in proved:
+                state, note = "equivalent", "proof " + proved[row["id"]]
+            elif state == "SURVIVED" and row["id"] in waived:
                 state, note = "waived", waived[row["id"]]
             print(f"{row['id']:>3} {state:12s} {row['file']}:{row['line']} {row['test']} {note}",
                   flush=True)
             results.append(state)
 
-    killed = results.count("killed") + results.count("waived")
+    killed = results.count("killed") + results.count("waived") + results.count("equivalent")
     failed = len(results) - killed
     if results.count("waived") > 2:
         print("more than two waived survivors")

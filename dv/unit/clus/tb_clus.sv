@@ -706,6 +706,23 @@ module tb_clus;
     finish_test("storm");
   endtask
 
+  // The last cluster of a storm closes in the batch that ends the storm, with one
+  // queue entry free. The cluster record takes it and the storm record is dropped.
+  task automatic t_storm_close_order();
+    hit_t hits[$];
+    new_plan(1, 0, 64, 16, 1);
+    run_batch(hits);
+    for (int d = 0; d < 15; d++) hits.push_back(make_hit(next_t + (d % 2), 5 * d, 100 + d));
+    hits.push_back(make_hit(next_t + 3, 75, 200));
+    for (int d = 16; d < 20; d++) hits.push_back(make_hit(next_t + 1, 5 * d, 300));
+    run_batch(hits);
+    check_quiet("storm close order start");
+    hits.delete();
+    run_batch(hits);
+    check_quiet("storm close order end");
+    finish_test("storm_close_order");
+  endtask
+
   // Records pile up behind a stalled sink until the FIFO drops
   task automatic t_fifo_overflow();
     hit_t hits[$];
@@ -836,6 +853,7 @@ module tb_clus;
     t_span();
     t_trigger_burst();
     t_storm();
+    t_storm_close_order();
     t_fifo_overflow();
     t_reset_mid();
     for (int r = 0; r < 4; r++) begin
