@@ -33,7 +33,11 @@ set_thread_count $::env(SYNTH_THREADS)
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 read_sdc $::env(SYNTH_SDC)
-synthesize
+set synth_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
 write_netlist $netlist
 
 # REPORTS

@@ -25,3 +25,17 @@ SYNTH_RUN = SYNTH_LIBS="$(STD_SLOW_LIB) $(SRAM_SLOW_LIBS)" \
             SYNTH_LEFS="$(STD_TECH_LEF) $(STD_CELL_LEF)" \
             SYNTH_SDC=syn/igz_frb.sdc SYNTH_THREADS=$(JOBS) \
             gatesyn tools/synth.tcl $(1) $(2) $(4) $(basename $(4)) $(3)
+
+# Layout build. Synthesis keeps its inner stages for the equivalence proof.
+PNR_OPENROAD      = /usr/local/bin/laypnr
+PNR_SYNTH_RUN     = SYNTH_STAGES=$(5) $(call SYNTH_RUN,$(1),$(2),$(3),$(4))
+
+# The flow under OpenROAD-flow-scripts: $(1) config, $(2) work folder, $(3) netlist, $(4) target.
+PNR_FLOW_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+               OPENROAD_EXE=$(PNR_OPENROAD) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+               NUM_CORES=$(JOBS) $(4)
+
+# Equivalence of a routed netlist: $(1) top, $(2) file list, $(3) parameters,
+# $(4) netlist, $(5) stages, $(6) proof folder.
+EQUIV_RUN = tools/equiv.sh $(1) $(2) "$(3)" $(4) $(5) $(6) "$(STD_SLOW_LIB)" "$(SRAM_SLOW_LIBS)"
