@@ -9,6 +9,7 @@ PYTHON  ?= python3
 
 include tools/tools.mk
 include dv/coverage/coverage.mk
+include syn/pnr.mk
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -23,7 +24,7 @@ PARAMS_layout := NCHAN=64 NDM_MAX=256
 PARAMS_test   := NCHAN=32 NDM_MAX=64
 BUILDS        := full layout test
 
-.PHONY: all test lint elab formal model synth pnr mutants clean
+.PHONY: all test lint elab formal model synth pnr mutants mutant-proofs coverage clean
 
 all: lint test elab
 

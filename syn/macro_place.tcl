@@ -1,0 +1,84 @@
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set core_x0 [ord::dbu_to_microns [$core xMin]]
+set core_y0 [ord::dbu_to_microns [$core yMin]]
+set core_x1 [ord::dbu_to_microns [$core xMax]]
+set core_y1 [ord::dbu_to_microns [$core yMax]]
+
+set edge_gap   20.0
+set bank_gap   100.0
+set side_inset 120.0
+set stack_gap  140.0
+
+# Every macro has its pins on the lower edge. Rows along the bottom are
+# mirrored so that all pins face the middle of the die.
+
+proc macro_size {inst} {
+  set master [$inst getMaster]
+  return [list [ord::dbu_to_microns [$master getWidth]] [ord::dbu_to_microns [$master getHeight]]]
+}
+
+# SORT MACROS
+set bank_insts {}
+set left_insts {}
+set right_insts {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [string map {\\ ""} [$inst getName]]
+  if {[regexp {u_dbuf\.g_bank\[(\d+)\]\.g_side\[(\d+)\]} $name -> bank side]} {
+    lappend bank_insts [list $bank $side $inst]
+  } elseif {[regexp {u_box\.|u_snr\.} $name]} {
+    lappend left_insts [list $name $inst]
+  } else {
+    lappend right_insts [list $name $inst]
+  }
+}
+
+# DELAY LINE BANKS
+# Banks 0 and 1 sit along the bottom, banks 2 and 3 along the top.
+foreach entry $bank_insts {
+  lassign $entry bank side inst
+  lassign [macro_size $inst] width height
+  set row_width [expr {4 * $width + 3 * $bank_gap}]
+  set x_start [expr {($core_x0 + $core_x1 - $row_width) / 2.0}]
+  set column [expr {($bank % 2) * 2 + $side}]
+  set x [expr {$x_start + $column * ($width + $bank_gap)}]
+  if {$bank < 2} {
+    set y [expr {$core_y0 + $edge_gap}]
+    set orient MX
+  } else {
+    set y [expr {$core_y1 - $edge_gap - $height}]
+    set orient R0
+  }
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient
+}
+
+# SIDE STACKS
+# Box and S/N memories stack on the left, the others on the right, each inset
+# from the edge to leave room for the ports. Pins face the gap below.
+proc place_stack {entries side} {
+  global core_x0 core_x1 core_y0 core_y1 side_inset stack_gap
+  set total [expr {-$stack_gap}]
+  foreach entry $entries {
+    lassign [macro_size [lindex $entry 1]] width height
+    set total [expr {$total + $height + $stack_gap}]
+  }
+  set y [expr {($core_y0 + $core_y1 + $total) / 2.0}]
+  foreach entry [lsort -index 0 $entries] {
+    set inst [lindex $entry 1]
+    lassign [macro_size $inst] width height
+    if {$side eq "left"} {
+      set x [expr {$core_x0 + $side_inset}]
+    } else {
+      set x [expr {$core_x1 - $side_inset - $width}]
+    }
+    set y [expr {$y - $height}]
+    place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+    set y [expr {$y - $stack_gap}]
+  }
+}
+
+place_stack $left_insts left
+place_stack $right_insts right
