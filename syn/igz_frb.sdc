@@ -4,7 +4,9 @@ set io_max [expr {0.30 * $clock_period}]
 set io_min 0.2
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 0.25 [get_clocks clk]
+# Hold takes no jitter term; the layout adds its own hold margin.
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 set_input_delay -clock clk -max $io_max $data_inputs
