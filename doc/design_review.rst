@@ -175,4 +175,4 @@ Findings of our own after the review
    * - ``STATUS.BLANK`` read 1 after reset, against its reset value of 0.
      - medium
      - ``BLANK`` is gated by ``ACTIVE``.
-     - register reset values at the top (``top_*`` register program)
+     - ``top_regs`` (reset value of every register)
