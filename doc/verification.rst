@@ -235,7 +235,13 @@ The top-level testbench (``dv/tb``) drives ``igz_frb_stream`` through its
 ports only. It holds a spectrum source, an AXI4-Lite master, a candidate
 sink, a passive scoreboard and a module of port assertions. Every bus model
 drives on the falling edge and samples on the rising edge. The sources are
-listed in ``dv/tb/files.f``. The directed register tests are in
+listed in ``dv/tb/files.f``.
+
+The DUT, its clock and reset, the bus models and the port assertions are
+placed in ``igz_tb_harness``, which is instantiated as ``u_harness`` by both
+``tb_top`` and the occupancy bench (``dv/tests/targets``). The scoreboard is
+kept in ``tb_top`` because the occupancy bench has no model to compare with.
+The DUT is therefore reached as ``tb_top.u_harness.u_dut``. The directed register tests are in
 ``dv/tests/regs`` and are included into the testbench.
 
 .. list-table:: Plusargs

@@ -5,4 +5,5 @@ dv/tb/igz_tb_axil_master.sv
 dv/tb/igz_tb_cand_sink.sv
 dv/tb/igz_tb_scoreboard.sv
 dv/tb/igz_tb_port_checks.sv
+dv/tb/igz_tb_harness.sv
 dv/tb/tb_top.sv

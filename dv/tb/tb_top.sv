@@ -7,7 +7,6 @@ module tb_top
     parameter int unsigned NDM_MAX = 64
 );
 
-  localparam int HALF_PERIOD = 5;
   localparam int RESET_CYCLES = 10;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -16,165 +15,24 @@ module tb_top
   localparam logic [31:0] FIRST_ACCESS_PORT = 32'h0000_5A5A;
 
   // ==========================================================================
-  // CLOCK, RESET AND DUT
+  // HARNESS AND SCOREBOARD
   // ==========================================================================
-  logic        clk;
-  logic        rst_n;
-  logic        check_en;
-
-  logic        spec_tvalid;
-  logic        spec_tready;
-  logic [63:0] spec_tdata;
-  logic        spec_tlast;
-  logic [47:0] spec_tuser;
-
-  logic        awvalid;
-  logic        awready;
-  logic [11:0] awaddr;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [11:0] araddr;
-  logic [ 2:0] arprot;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
-
-  logic        irq;
-  logic        cand_tvalid;
-  logic        cand_tready;
-  logic [63:0] cand_tdata;
-  logic        cand_tlast;
-  logic        trig;
-
-  initial begin
-    clk      = 1'b0;
-    rst_n    = 1'b0;
-    check_en = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
-
-  igz_frb_stream #(
+  igz_tb_harness #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awprot (awprot),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .o_axil_bresp  (bresp),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .i_axil_araddr (araddr),
-      .i_axil_arprot (arprot),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_irq         (irq),
-      .i_spec_tvalid (spec_tvalid),
-      .o_spec_tready (spec_tready),
-      .i_spec_tdata  (spec_tdata),
-      .i_spec_tlast  (spec_tlast),
-      .i_spec_tuser  (spec_tuser),
-      .o_cand_tvalid (cand_tvalid),
-      .i_cand_tready (cand_tready),
-      .o_cand_tdata  (cand_tdata),
-      .o_cand_tlast  (cand_tlast),
-      .o_trig        (trig)
-  );
-
-  // ==========================================================================
-  // BUS-FUNCTIONAL MODELS AND CHECKERS
-  // ==========================================================================
-  igz_tb_spec_src u_src (
-      .i_clk   (clk),
-      .o_tvalid(spec_tvalid),
-      .i_tready(spec_tready),
-      .o_tdata (spec_tdata),
-      .o_tlast (spec_tlast),
-      .o_tuser (spec_tuser)
-  );
-
-  igz_tb_axil_master u_axil (
-      .i_clk    (clk),
-      .o_awvalid(awvalid),
-      .i_awready(awready),
-      .o_awaddr (awaddr),
-      .o_awprot (awprot),
-      .o_wvalid (wvalid),
-      .i_wready (wready),
-      .o_wdata  (wdata),
-      .o_wstrb  (wstrb),
-      .i_bvalid (bvalid),
-      .o_bready (bready),
-      .i_bresp  (bresp),
-      .o_arvalid(arvalid),
-      .i_arready(arready),
-      .o_araddr (araddr),
-      .o_arprot (arprot),
-      .i_rvalid (rvalid),
-      .o_rready (rready),
-      .i_rdata  (rdata),
-      .i_rresp  (rresp)
-  );
-
-  igz_tb_cand_sink u_sink (
-      .i_clk   (clk),
-      .o_tready(cand_tready)
-  );
+  ) u_harness ();
 
   igz_tb_scoreboard u_sb (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_spec_tvalid(spec_tvalid),
-      .i_spec_tready(spec_tready),
-      .i_spec_tlast (spec_tlast),
-      .i_cand_tvalid(cand_tvalid),
-      .i_cand_tready(cand_tready),
-      .i_cand_tdata (cand_tdata),
-      .i_cand_tlast (cand_tlast),
-      .i_trig       (trig)
-  );
-
-  igz_tb_port_checks u_checks (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_check_en   (check_en),
-      .i_spec_tvalid(spec_tvalid),
-      .i_spec_tready(spec_tready),
-      .i_cand_tvalid(cand_tvalid),
-      .i_cand_tready(cand_tready),
-      .i_cand_tdata (cand_tdata),
-      .i_cand_tlast (cand_tlast),
-      .i_awready    (awready),
-      .i_wready     (wready),
-      .i_arready    (arready),
-      .i_bvalid     (bvalid),
-      .i_bready     (bready),
-      .i_bresp      (bresp),
-      .i_rvalid     (rvalid),
-      .i_rready     (rready),
-      .i_rdata      (rdata),
-      .i_rresp      (rresp),
-      .i_irq        (irq),
-      .i_trig       (trig)
+      .i_clk        (u_harness.clk),
+      .i_rst_n      (u_harness.rst_n),
+      .i_spec_tvalid(u_harness.spec_tvalid),
+      .i_spec_tready(u_harness.spec_tready),
+      .i_spec_tlast (u_harness.spec_tlast),
+      .i_cand_tvalid(u_harness.cand_tvalid),
+      .i_cand_tready(u_harness.cand_tready),
+      .i_cand_tdata (u_harness.cand_tdata),
+      .i_cand_tlast (u_harness.cand_tlast),
+      .i_trig       (u_harness.trig)
   );
 
   // ==========================================================================
@@ -205,7 +63,7 @@ module tb_top
 
   initial cycle = 0;
 
-  always @(posedge clk) begin
+  always @(posedge u_harness.clk) begin
     cycle <= cycle + 1;
     if (cycle > cycle_limit) $fatal(1, "watchdog: no end after %0d cycles", cycle_limit);
   end
@@ -218,16 +76,6 @@ module tb_top
   // ==========================================================================
   // RESET
   // ==========================================================================
-  // Reset changes on a falling edge, so the DUT sees it low at exactly
-  // the given number of rising edges.
-  task automatic apply_reset(input int cycles);
-    @(negedge clk);
-    rst_n    = 1'b0;
-    check_en = 1'b1;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
-
   // Called in the cycle that follows reset: offer a write, a read and a
   // one-beat spectrum at once. The spectrum is short, so it is counted in
   // FE_SHORT and leaves the sequence state alone.
@@ -236,22 +84,22 @@ module tb_top
     logic [ 1:0] read_resp;
     logic [31:0] id;
     fork
-      u_axil.write(REG_FE_DST_PORT, FIRST_ACCESS_PORT, write_resp);
-      u_axil.read(REG_ID, id, read_resp);
-      u_src.send_beat({$urandom(), $urandom()}, 1'b1, 48'h0);
+      u_harness.u_axil.write(REG_FE_DST_PORT, FIRST_ACCESS_PORT, write_resp);
+      u_harness.u_axil.read(REG_ID, id, read_resp);
+      u_harness.u_src.send_beat({$urandom(), $urandom()}, 1'b1, 48'h0);
     join
     if (write_resp !== RESP_OKAY)
       fail($sformatf("first write after reset: response %0d", write_resp));
     if (read_resp !== RESP_OKAY || id !== ID_VALUE)
       fail($sformatf("first read after reset: ID 0x%08h, response %0d", id, read_resp));
-    u_src.wait_cycles(2 * NCHAN);
+    u_harness.u_src.wait_cycles(2 * NCHAN);
   endtask
 
   task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value,
                             input logic [31:0] mask);
     logic [31:0] data;
     logic [ 1:0] resp;
-    u_axil.read(addr, data, resp);
+    u_harness.u_axil.read(addr, data, resp);
     if (resp !== RESP_OKAY) fail($sformatf("read 0x%03h: response %0d", addr, resp));
     else if ((data & mask) !== (value & mask))
       fail($sformatf(
@@ -298,8 +146,8 @@ module tb_top
 
   // Undo what first_cycle_access left behind
   task automatic restore_after_first_access();
-    u_axil.write_ok(REG_FE_DST_PORT, 0);
-    u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
+    u_harness.u_axil.write_ok(REG_FE_DST_PORT, 0);
+    u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
     expect_reg(REG_CNT_BASE + 12'(4 * CNT_FE_SHORT), 0, '1);
   endtask
 
@@ -367,7 +215,7 @@ module tb_top
       program_ord = reg_ops[i].ord;
       wait (spectra_sent >= reg_ops[i].ord);
       if (reg_ops[i].is_write) begin
-        u_axil.write(reg_ops[i].addr, reg_ops[i].data, resp);
+        u_harness.u_axil.write(reg_ops[i].addr, reg_ops[i].data, resp);
         if (resp !== RESP_OKAY)
           fail($sformatf(
                "regs.txt line %0d: write 0x%03h = 0x%08h: response %0d",
@@ -377,7 +225,7 @@ module tb_top
                resp
                ));
       end else begin
-        u_axil.read(reg_ops[i].addr, data, resp);
+        u_harness.u_axil.read(reg_ops[i].addr, data, resp);
         if (resp !== RESP_OKAY || (data & reg_ops[i].mask) !== reg_ops[i].data)
           fail($sformatf(
                "regs.txt line %0d: read 0x%03h = 0x%08h (response %0d), expected 0x%08h under 0x%08h",
@@ -404,18 +252,18 @@ module tb_top
     if (meta.sink_stall)
       fork
         begin
-          u_src.wait_cycles(meta.stall_from > 0 ? meta.stall_from - 1 : 0);
-          u_sink.stall(meta.stall_cycles);
+          u_harness.u_src.wait_cycles(meta.stall_from > 0 ? meta.stall_from - 1 : 0);
+          u_harness.u_sink.stall(meta.stall_cycles);
         end
       join_none
     foreach (beats[i]) begin
       idle = beats[i].idle;
       if (gap_pct > 0 && $urandom_range(99) < gap_pct) idle += $urandom_range(gap_max, 1);
       fork
-        u_src.wait_cycles(longint'(idle));
+        u_harness.u_src.wait_cycles(longint'(idle));
         if (spectrum_start) wait (program_ord > spectra_sent);
       join
-      u_src.send_beat(beats[i].data, beats[i].last, beats[i].user);
+      u_harness.u_src.send_beat(beats[i].data, beats[i].last, beats[i].user);
       spectrum_start = beats[i].last;
       if (beats[i].last) spectra_sent++;
     end
@@ -436,7 +284,7 @@ module tb_top
       if (meta.sink_stall && counters[i].index == CNT_CL_FIFO_DROP)
         expected += u_sb.records_dropped;
       if (meta.sink_stall && counters[i].index == CNT_CL_RECORDS) expected -= u_sb.records_dropped;
-      u_axil.read(REG_CNT_BASE + 12'(4 * counters[i].index), value, resp);
+      u_harness.u_axil.read(REG_CNT_BASE + 12'(4 * counters[i].index), value, resp);
       if (resp !== RESP_OKAY || value !== expected)
         fail($sformatf(
              "counter %0d = 0x%08h (response %0d), expected 0x%08h",
@@ -458,7 +306,7 @@ module tb_top
       run_program();
       run_input();
     join
-    u_src.wait_cycles(meta.drain);
+    u_harness.u_src.wait_cycles(meta.drain);
     u_sb.final_check();
     check_counters();
     $display("case %s: %0d spectra, %0d records seen, %0d dropped, %0d triggers", case_dir,
@@ -481,12 +329,12 @@ module tb_top
     disable fork;
     if (finished) $fatal(1, "RESET_AT=%0d comes after the end of the case", reset_at);
     $display("reset at cycle %0d for %0d cycles", cycle, reset_len);
-    @(negedge clk);
-    u_src.quiet();
-    u_axil.quiet();
-    u_sink.resume();
+    @(negedge u_harness.clk);
+    u_harness.u_src.quiet();
+    u_harness.u_axil.quiet();
+    u_harness.u_sink.resume();
     u_sb.clear();
-    apply_reset(reset_len);
+    u_harness.apply_reset(reset_len);
     first_cycle_access();
     check_reset_values();
     restore_after_first_access();
@@ -512,31 +360,34 @@ module tb_top
     if (!$value$plusargs("AXIL_DELAY=%d", resp_delay)) resp_delay = 0;
     void'($urandom(seed));
     if (gap_max < 1) gap_pct = 0;
-    u_sink.set_ready(sink_pct, int'(seed) ^ 32'h5EED);
-    u_axil.set_resp_delay(resp_delay);
+    u_harness.u_sink.set_ready(sink_pct, int'(seed) ^ 32'h5EED);
+    u_harness.u_axil.set_resp_delay(resp_delay);
     $display("test %s, case '%s', seed %0d, sink ready %0d%%", test_name, case_dir, seed, sink_pct);
 
     case (test_name)
       "case": begin
         if (case_dir == "") $fatal(1, "+CASE=DIR is required");
         load_case();
-        apply_reset(RESET_CYCLES);
+        u_harness.apply_reset(RESET_CYCLES);
         if (reset_at > 0) run_case_with_reset();
         else run_case();
       end
       "regs": begin
         cycle_limit = 400_000;
-        apply_reset(RESET_CYCLES);
+        u_harness.apply_reset(RESET_CYCLES);
         run_reg_tests();
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
-    repeat (4) @(posedge clk);
-    errors += u_sb.errors + u_axil.errors + u_checks.errors;
-    if (u_checks.trig_pulses != u_sb.triggers_seen && test_name == "case" && reset_at == 0)
+    repeat (4) @(posedge u_harness.clk);
+    errors += u_sb.errors + u_harness.u_axil.errors + u_harness.u_checks.errors;
+    if (u_harness.u_checks.trig_pulses != u_sb.triggers_seen && test_name == "case" &&
+        reset_at == 0)
       fail($sformatf(
-           "%0d trigger pulses at the port, %0d counted", u_checks.trig_pulses, u_sb.triggers_seen
+           "%0d trigger pulses at the port, %0d counted",
+           u_harness.u_checks.trig_pulses,
+           u_sb.triggers_seen
            ));
     if (errors > 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");

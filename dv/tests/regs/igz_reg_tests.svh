@@ -16,8 +16,8 @@ initial coef_pick = '{0, 1, NCHAN - 1};
 
 initial
   forever begin
-    @(posedge clk);
-    if (rst_n && irq === 1'b1) irq_high_cycles++;
+    @(posedge u_harness.clk);
+    if (u_harness.rst_n && u_harness.irq === 1'b1) irq_high_cycles++;
   end
 
 function automatic logic [11:0] cnt_addr(int index);
@@ -37,7 +37,7 @@ endfunction
 task automatic write_expect(input logic [11:0] addr, input logic [31:0] data,
                             input logic [1:0] expected);
   logic [1:0] resp;
-  u_axil.write(addr, data, resp);
+  u_harness.u_axil.write(addr, data, resp);
   if (resp !== expected)
     fail($sformatf("write 0x%03h = 0x%08h: response %0d, expected %0d", addr, data, resp, expected
          ));
@@ -45,7 +45,7 @@ endtask
 
 task automatic read_value(input logic [11:0] addr, output logic [31:0] data);
   logic [1:0] resp;
-  u_axil.read(addr, data, resp);
+  u_harness.u_axil.read(addr, data, resp);
   if (resp !== RESP_OKAY) fail($sformatf("read 0x%03h: response %0d", addr, resp));
 endtask
 
@@ -63,23 +63,23 @@ endtask
 // Spectra with consecutive counters and random powers until feed_run drops
 task automatic feed_spectra(input int idle);
   while (feed_run) begin
-    u_src.send_random_spectrum(NCHAN, feed_count);
+    u_harness.u_src.send_random_spectrum(NCHAN, feed_count);
     feed_count++;
-    u_src.wait_cycles(longint'(idle));
+    u_harness.u_src.wait_cycles(longint'(idle));
   end
 endtask
 
 task automatic write_baseline_plan();
-  u_axil.write_ok(REG_PLAN_NDM, 16);
-  u_axil.write_ok(REG_PLAN_DM0, 0);
-  u_axil.write_ok(REG_PLAN_DECIM, 1);
-  u_axil.write_ok(REG_PLAN_NORM, 32'h3000_0006);
-  u_axil.write_ok(REG_PLAN_SK, 32'h0000_0008);
-  u_axil.write_ok(REG_PLAN_SK_BOUNDS, 32'hFFFF_0000);
-  u_axil.write_ok(REG_PLAN_CLUS, 32'h0004_0008);
-  u_axil.write_ok(REG_PLAN_SPAN, 256);
-  u_axil.write_ok(REG_PLAN_STORM, 32'h0004_0040);
-  for (int c = 0; c < NCHAN; c++) u_axil.write_ok(coef_addr(c), 0);
+  u_harness.u_axil.write_ok(REG_PLAN_NDM, 16);
+  u_harness.u_axil.write_ok(REG_PLAN_DM0, 0);
+  u_harness.u_axil.write_ok(REG_PLAN_DECIM, 1);
+  u_harness.u_axil.write_ok(REG_PLAN_NORM, 32'h3000_0006);
+  u_harness.u_axil.write_ok(REG_PLAN_SK, 32'h0000_0008);
+  u_harness.u_axil.write_ok(REG_PLAN_SK_BOUNDS, 32'hFFFF_0000);
+  u_harness.u_axil.write_ok(REG_PLAN_CLUS, 32'h0004_0008);
+  u_harness.u_axil.write_ok(REG_PLAN_SPAN, 256);
+  u_harness.u_axil.write_ok(REG_PLAN_STORM, 32'h0004_0040);
+  for (int c = 0; c < NCHAN; c++) u_harness.u_axil.write_ok(coef_addr(c), 0);
 endtask
 
 // ==========================================================================
@@ -90,16 +90,16 @@ task automatic check_rw(input logic [11:0] addr, input logic [31:0] mask,
   logic [31:0] patterns[4];
   patterns = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA, 32'h0000_0000};
   foreach (patterns[i]) begin
-    u_axil.write_ok(addr, patterns[i]);
+    u_harness.u_axil.write_ok(addr, patterns[i]);
     expect_reg(addr, patterns[i] & mask, '1);
   end
-  u_axil.write_ok(addr, reset_value);
+  u_harness.u_axil.write_ok(addr, reset_value);
 endtask
 
 task automatic check_ro(input logic [11:0] addr, input logic [31:0] value);
-  u_axil.write_ok(addr, 32'hFFFF_FFFF);
+  u_harness.u_axil.write_ok(addr, 32'hFFFF_FFFF);
   expect_reg(addr, value, '1);
-  u_axil.write_ok(addr, 32'h0000_0000);
+  u_harness.u_axil.write_ok(addr, 32'h0000_0000);
   expect_reg(addr, value, '1);
 endtask
 
@@ -148,48 +148,48 @@ task automatic test_access_types();
   check_ro(cnt_addr(63), 0);
 
   // CTRL reads zero, IRQ_STATUS ignores ones where nothing is pending
-  u_axil.write_ok(REG_CTRL, 32'h0000_0000);
+  u_harness.u_axil.write_ok(REG_CTRL, 32'h0000_0000);
   expect_reg(REG_CTRL, 0, '1);
-  u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
+  u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
   expect_reg(REG_CTRL, 0, '1);
-  u_axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   expect_reg(REG_IRQ_STATUS, 0, '1);
 
   // Byte strobes
-  u_axil.write_ok(REG_FE_DST_IP, 0);
-  u_axil.write_skew(REG_FE_DST_IP, 32'hAABB_CCDD, 4'b0101, 0, resp);
+  u_harness.u_axil.write_ok(REG_FE_DST_IP, 0);
+  u_harness.u_axil.write_skew(REG_FE_DST_IP, 32'hAABB_CCDD, 4'b0101, 0, resp);
   if (resp !== RESP_OKAY) fail("strobed write refused");
   expect_reg(REG_FE_DST_IP, 32'h00BB_00DD, '1);
-  u_axil.write_skew(REG_FE_DST_IP, 32'h1122_3344, 4'b1010, 0, resp);
+  u_harness.u_axil.write_skew(REG_FE_DST_IP, 32'h1122_3344, 4'b1010, 0, resp);
   expect_reg(REG_FE_DST_IP, 32'h11BB_33DD, '1);
-  u_axil.write_skew(REG_FE_DST_IP, 32'h5566_7788, 4'b0000, 0, resp);
+  u_harness.u_axil.write_skew(REG_FE_DST_IP, 32'h5566_7788, 4'b0000, 0, resp);
   expect_reg(REG_FE_DST_IP, 32'h11BB_33DD, '1);
 
   // Address and data beats apart, in either order
   for (int skew = -3; skew <= 3; skew++) begin
-    u_axil.write_skew(REG_FE_DST_IP, 32'hC0A8_0000 + 32'(skew + 3), 4'hF, skew, resp);
+    u_harness.u_axil.write_skew(REG_FE_DST_IP, 32'hC0A8_0000 + 32'(skew + 3), 4'hF, skew, resp);
     if (resp !== RESP_OKAY) fail($sformatf("write with skew %0d: response %0d", skew, resp));
     expect_reg(REG_FE_DST_IP, 32'hC0A8_0000 + 32'(skew + 3), '1);
   end
-  u_axil.write_ok(REG_FE_DST_IP, 0);
+  u_harness.u_axil.write_ok(REG_FE_DST_IP, 0);
 
   // Read and write of one register offered together
-  u_axil.write_ok(REG_IRQ_ENABLE, 32'h0000_0011);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 32'h0000_0011);
   fork
-    u_axil.write(REG_IRQ_ENABLE, 32'h0000_0022, resp);
-    u_axil.read(REG_IRQ_ENABLE, data, read_resp);
+    u_harness.u_axil.write(REG_IRQ_ENABLE, 32'h0000_0022, resp);
+    u_harness.u_axil.read(REG_IRQ_ENABLE, data, read_resp);
   join
   if (read_resp !== RESP_OKAY) fail($sformatf("IRQ_ENABLE read: response %0d", read_resp));
-  if (u_axil.read_taken_cycle <= u_axil.write_taken_cycle) begin
+  if (u_harness.u_axil.read_taken_cycle <= u_harness.u_axil.write_taken_cycle) begin
     if (data !== 32'h0000_0011)
       fail($sformatf(
            "read beside a write of IRQ_ENABLE returned 0x%08h, expected the old 0x11", data));
   end else begin
     $display("note: read taken %0d cycles after its write, same-cycle rule not exercised",
-             u_axil.read_taken_cycle - u_axil.write_taken_cycle);
+             u_harness.u_axil.read_taken_cycle - u_harness.u_axil.write_taken_cycle);
   end
   expect_reg(REG_IRQ_ENABLE, 32'h0000_0022, '1);
-  u_axil.write_ok(REG_IRQ_ENABLE, 0);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 0);
 endtask
 
 // ==========================================================================
@@ -214,7 +214,7 @@ task automatic test_decerr();
       12'hFFC
   };
   foreach (holes[i]) begin
-    u_axil.read(holes[i], data, resp);
+    u_harness.u_axil.read(holes[i], data, resp);
     if (resp !== RESP_DECERR)
       fail($sformatf("read 0x%03h outside the map: response %0d, expected DECERR", holes[i], resp));
     write_expect(holes[i], 32'hFFFF_FFFF, RESP_DECERR);
@@ -239,24 +239,24 @@ typedef struct {
 
 task automatic restore_field(input logic [11:0] addr);
   case (addr)
-    REG_PLAN_NDM: u_axil.write_ok(addr, 16);
-    REG_PLAN_DM0: u_axil.write_ok(addr, 0);
-    REG_PLAN_DECIM: u_axil.write_ok(addr, 1);
-    REG_PLAN_NORM: u_axil.write_ok(addr, 32'h3000_0006);
-    REG_PLAN_SK: u_axil.write_ok(addr, 32'h0000_0008);
-    REG_PLAN_SK_BOUNDS: u_axil.write_ok(addr, 32'hFFFF_0000);
-    REG_PLAN_CLUS: u_axil.write_ok(addr, 32'h0004_0008);
-    REG_PLAN_SPAN: u_axil.write_ok(addr, 256);
-    REG_PLAN_STORM: u_axil.write_ok(addr, 32'h0004_0040);
-    default: u_axil.write_ok(addr, 0);  // COEF
+    REG_PLAN_NDM: u_harness.u_axil.write_ok(addr, 16);
+    REG_PLAN_DM0: u_harness.u_axil.write_ok(addr, 0);
+    REG_PLAN_DECIM: u_harness.u_axil.write_ok(addr, 1);
+    REG_PLAN_NORM: u_harness.u_axil.write_ok(addr, 32'h3000_0006);
+    REG_PLAN_SK: u_harness.u_axil.write_ok(addr, 32'h0000_0008);
+    REG_PLAN_SK_BOUNDS: u_harness.u_axil.write_ok(addr, 32'hFFFF_0000);
+    REG_PLAN_CLUS: u_harness.u_axil.write_ok(addr, 32'h0004_0008);
+    REG_PLAN_SPAN: u_harness.u_axil.write_ok(addr, 256);
+    REG_PLAN_STORM: u_harness.u_axil.write_ok(addr, 32'h0004_0040);
+    default: u_harness.u_axil.write_ok(addr, 0);  // COEF
   endcase
 endtask
 
 task automatic apply_refused(input refusal_t item, inout int refused);
   logic [31:0] status;
-  u_axil.write_ok(item.addr_a, item.data_a);
-  if (item.addr_b != 0) u_axil.write_ok(item.addr_b, item.data_b);
-  u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+  u_harness.u_axil.write_ok(item.addr_a, item.data_a);
+  if (item.addr_b != 0) u_harness.u_axil.write_ok(item.addr_b, item.data_b);
+  u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
   wait_not_busy(status);
   refused++;
   if (status[STATUS_PENDING] || !status[STATUS_PLAN_ERR] || status[STATUS_ACTIVE] ||
@@ -265,7 +265,7 @@ task automatic apply_refused(input refusal_t item, inout int refused);
          "plan %s: STATUS 0x%08h, expected PLAN_ERR with cause %0d", item.name, status, item.cause
          ));
   expect_reg(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR), 32'h7F);
-  u_axil.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR));
+  u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR));
   expect_reg(REG_IRQ_STATUS, 0, 32'h7F);
   expect_reg(cnt_addr(CNT_PLAN_REFUSED), refused, '1);
   expect_reg(cnt_addr(CNT_PLAN_APPLIED), 0, '1);
@@ -332,25 +332,26 @@ task automatic test_busy_plan();
 
   refused = 0;
 
-  u_axil.write_ok(coef_addr(0), COEF_DELAY_2040);
-  u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+  u_harness.u_axil.write_ok(coef_addr(0), COEF_DELAY_2040);
+  u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
   read_value(REG_STATUS, status);
   if (!status[STATUS_BUSY]) fail($sformatf("STATUS 0x%08h after APPLY, BUSY expected", status));
 
   // Counter read offered together with a refused write
   fork
-    u_axil.write(REG_PLAN_DM0, 32'h0000_0100, resp);
-    u_axil.read(cnt_addr(CNT_REG_REFUSED), count, read_resp);
+    u_harness.u_axil.write(REG_PLAN_DM0, 32'h0000_0100, resp);
+    u_harness.u_axil.read(cnt_addr(CNT_REG_REFUSED), count, read_resp);
   join
   if (resp !== RESP_SLVERR) fail($sformatf("DM0 write while BUSY: response %0d", resp));
   if (read_resp !== RESP_OKAY) fail($sformatf("REG_REFUSED read: response %0d", read_resp));
-  if (u_axil.read_taken_cycle != u_axil.write_taken_cycle)
+  if (u_harness.u_axil.read_taken_cycle != u_harness.u_axil.write_taken_cycle)
     $display(
         "note: REG_REFUSED read taken %0d cycles from its write",
-        u_axil.read_taken_cycle - u_axil.write_taken_cycle
+        u_harness.u_axil.read_taken_cycle - u_harness.u_axil.write_taken_cycle
     );
   refused++;
-  if (u_axil.read_taken_cycle <= u_axil.write_taken_cycle && count !== refused - 1)
+  if (u_harness.u_axil.read_taken_cycle <= u_harness.u_axil.write_taken_cycle &&
+      count !== refused - 1)
     fail($sformatf(
          "REG_REFUSED read beside its increment gave %0d, expected %0d", count, refused - 1));
   expect_reg(cnt_addr(CNT_REG_REFUSED), refused, '1);
@@ -364,7 +365,7 @@ task automatic test_busy_plan();
   if (status[STATUS_PLAN_ERR] || !status[STATUS_PENDING] || !status[STATUS_BUSY])
     fail($sformatf("plan with delay 2040: STATUS 0x%08h, expected BUSY and PENDING", status));
   expect_reg(REG_MAX_DELAY, 2040, 32'hFFFF);
-  repeat (200) @(negedge clk);
+  repeat (200) @(negedge u_harness.clk);
   read_value(REG_STATUS, status);
   if (!status[STATUS_BUSY] || !status[STATUS_PENDING] || status[STATUS_ACTIVE])
     fail($sformatf("plan switched with no data, STATUS 0x%08h", status));
@@ -404,7 +405,7 @@ task automatic test_busy_plan();
             data = 32'h0004_0900 + 32'(tries);
           end
         endcase
-        u_axil.write_skew(addr, data, 4'hF, skew, resp);
+        u_harness.u_axil.write_skew(addr, data, 4'hF, skew, resp);
         tries++;
         if (resp === RESP_SLVERR) refused++;
         else if (resp === RESP_OKAY) begin
@@ -443,7 +444,7 @@ task automatic test_busy_plan();
     expect_reg(addr, taken_addr == addr ? taken_data : (c == 0 ? COEF_DELAY_2040 : 0),
                32'h00FF_FFFF);
   end
-  u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
+  u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
 endtask
 
 // ==========================================================================
@@ -457,16 +458,17 @@ task automatic test_clear_race();
   longint offset;
   longint first_offset;
   for (int spacing = 0; spacing < 6; spacing++) begin
-    u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
-    repeat (spacing) @(negedge clk);
+    u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
+    repeat (spacing) @(negedge u_harness.clk);
     read_value(cnt_addr(CNT_CYCLES), value);
-    offset = longint'(value) - (u_axil.read_taken_cycle - u_axil.write_taken_cycle);
+    offset = longint'(value) -
+             (u_harness.u_axil.read_taken_cycle - u_harness.u_axil.write_taken_cycle);
     if (spacing == 0) first_offset = offset;
     if (value == 0 || offset != first_offset || offset < -2 || offset > 3)
       fail($sformatf(
            "CYCLES read %0d, %0d cycles after CNT_CLEAR",
            value,
-           u_axil.read_taken_cycle - u_axil.write_taken_cycle
+           u_harness.u_axil.read_taken_cycle - u_harness.u_axil.write_taken_cycle
            ));
   end
   expect_reg(cnt_addr(CNT_FE_SPECTRA), 0, '1);
@@ -479,14 +481,14 @@ task automatic test_irq_race();
   logic [31:0] status;
   logic [31:0] refused;
   read_value(cnt_addr(CNT_PLAN_REFUSED), refused);
-  u_axil.write_ok(REG_IRQ_ENABLE, 32'(1 << IRQ_PLAN_ERROR));
-  u_axil.write_ok(coef_addr(NCHAN - 1), COEF_DELAY_2041);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 32'(1 << IRQ_PLAN_ERROR));
+  u_harness.u_axil.write_ok(coef_addr(NCHAN - 1), COEF_DELAY_2041);
   for (int phase = 0; phase < 8; phase++) begin
-    u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
+    u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
     irq_high_cycles = 0;
-    u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
-    repeat (phase) @(negedge clk);
-    repeat (NCHAN + 32) u_axil.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR));
+    u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+    repeat (phase) @(negedge u_harness.clk);
+    repeat (NCHAN + 32) u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR));
     wait_not_busy(status);
     refused++;
     if (!status[STATUS_PLAN_ERR] || status[STATUS_CAUSE_LSB+:4] !== CAUSE_DELAY)
@@ -496,8 +498,8 @@ task automatic test_irq_race();
     $display("irq race phase %0d: o_irq high for %0d cycles", phase, irq_high_cycles);
   end
   expect_reg(cnt_addr(CNT_PLAN_REFUSED), refused, '1);
-  u_axil.write_ok(REG_IRQ_ENABLE, 0);
-  u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 0);
+  u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
 endtask
 
 // ==========================================================================

@@ -2,4 +2,5 @@ dv/tb/igz_tb_spec_src.sv
 dv/tb/igz_tb_axil_master.sv
 dv/tb/igz_tb_cand_sink.sv
 dv/tb/igz_tb_port_checks.sv
+dv/tb/igz_tb_harness.sv
 dv/tests/targets/tb_occupancy.sv

@@ -6,7 +6,6 @@ module tb_occupancy
     parameter int unsigned NDM_MAX = FULL_NDM
 );
 
-  localparam int HALF_PERIOD = 5;
   localparam int RESET_CYCLES = 10;
   localparam logic [1:0] RESP_OKAY = 2'd0;
 
@@ -24,153 +23,12 @@ module tb_occupancy
   localparam longint FIRST_COUNT = 1000;
 
   // ==========================================================================
-  // CLOCK, RESET AND DUT
+  // HARNESS
   // ==========================================================================
-  logic        clk;
-  logic        rst_n;
-  logic        check_en;
-
-  logic        spec_tvalid;
-  logic        spec_tready;
-  logic [63:0] spec_tdata;
-  logic        spec_tlast;
-  logic [47:0] spec_tuser;
-
-  logic        awvalid;
-  logic        awready;
-  logic [11:0] awaddr;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [11:0] araddr;
-  logic [ 2:0] arprot;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
-
-  logic        irq;
-  logic        cand_tvalid;
-  logic        cand_tready;
-  logic [63:0] cand_tdata;
-  logic        cand_tlast;
-  logic        trig;
-
-  initial begin
-    clk      = 1'b0;
-    rst_n    = 1'b0;
-    check_en = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
-
-  igz_frb_stream #(
+  igz_tb_harness #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awprot (awprot),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .o_axil_bresp  (bresp),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .i_axil_araddr (araddr),
-      .i_axil_arprot (arprot),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_irq         (irq),
-      .i_spec_tvalid (spec_tvalid),
-      .o_spec_tready (spec_tready),
-      .i_spec_tdata  (spec_tdata),
-      .i_spec_tlast  (spec_tlast),
-      .i_spec_tuser  (spec_tuser),
-      .o_cand_tvalid (cand_tvalid),
-      .i_cand_tready (cand_tready),
-      .o_cand_tdata  (cand_tdata),
-      .o_cand_tlast  (cand_tlast),
-      .o_trig        (trig)
-  );
-
-  // ==========================================================================
-  // BUS-FUNCTIONAL MODELS
-  // ==========================================================================
-  igz_tb_spec_src u_src (
-      .i_clk   (clk),
-      .o_tvalid(spec_tvalid),
-      .i_tready(spec_tready),
-      .o_tdata (spec_tdata),
-      .o_tlast (spec_tlast),
-      .o_tuser (spec_tuser)
-  );
-
-  igz_tb_axil_master u_axil (
-      .i_clk    (clk),
-      .o_awvalid(awvalid),
-      .i_awready(awready),
-      .o_awaddr (awaddr),
-      .o_awprot (awprot),
-      .o_wvalid (wvalid),
-      .i_wready (wready),
-      .o_wdata  (wdata),
-      .o_wstrb  (wstrb),
-      .i_bvalid (bvalid),
-      .o_bready (bready),
-      .i_bresp  (bresp),
-      .o_arvalid(arvalid),
-      .i_arready(arready),
-      .o_araddr (araddr),
-      .o_arprot (arprot),
-      .i_rvalid (rvalid),
-      .o_rready (rready),
-      .i_rdata  (rdata),
-      .i_rresp  (rresp)
-  );
-
-  igz_tb_cand_sink u_sink (
-      .i_clk   (clk),
-      .o_tready(cand_tready)
-  );
-
-  igz_tb_port_checks u_checks (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_check_en   (check_en),
-      .i_spec_tvalid(spec_tvalid),
-      .i_spec_tready(spec_tready),
-      .i_cand_tvalid(cand_tvalid),
-      .i_cand_tready(cand_tready),
-      .i_cand_tdata (cand_tdata),
-      .i_cand_tlast (cand_tlast),
-      .i_awready    (awready),
-      .i_wready     (wready),
-      .i_arready    (arready),
-      .i_bvalid     (bvalid),
-      .i_bready     (bready),
-      .i_bresp      (bresp),
-      .i_rvalid     (rvalid),
-      .i_rready     (rready),
-      .i_rdata      (rdata),
-      .i_rresp      (rresp),
-      .i_irq        (irq),
-      .i_trig       (trig)
-  );
+  ) u_harness ();
 
   // ==========================================================================
   // RUN STATE
@@ -208,7 +66,7 @@ module tb_occupancy
     tready_low_cycles = 0;
   end
 
-  always @(posedge clk) begin
+  always @(posedge u_harness.clk) begin
     cycle <= cycle + 1;
     if (cycle > cycle_limit) $fatal(1, "watchdog: no end after %0d cycles", cycle_limit);
   end
@@ -219,8 +77,9 @@ module tb_occupancy
   endfunction
 
   // Backpressure on a spectrum beat
-  always @(posedge clk) begin
-    if (rst_n && spec_tvalid === 1'b1 && spec_tready !== 1'b1) begin
+  always @(posedge u_harness.clk) begin
+    if (u_harness.rst_n && u_harness.spec_tvalid === 1'b1 &&
+        u_harness.spec_tready !== 1'b1) begin
       tready_low_run = tready_low_run + 1;
       if (measuring) tready_low_cycles = tready_low_cycles + 1;
       if (tready_low_run > tready_low_max) tready_low_max = tready_low_run;
@@ -268,14 +127,14 @@ module tb_occupancy
 
   task automatic write_checked(input logic [11:0] addr, input logic [31:0] data);
     logic [1:0] resp;
-    u_axil.write(addr, data, resp);
+    u_harness.u_axil.write(addr, data, resp);
     if (resp !== RESP_OKAY)
       fail($sformatf("write 0x%03h = 0x%08h: response %0d", addr, data, resp));
   endtask
 
   task automatic read_checked(input logic [11:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    u_axil.read(addr, data, resp);
+    u_harness.u_axil.read(addr, data, resp);
     if (resp !== RESP_OKAY) fail($sformatf("read 0x%03h: response %0d", addr, resp));
   endtask
 
@@ -307,7 +166,7 @@ module tb_occupancy
     write_checked(REG_CTRL, 32'(1 << CTRL_APPLY));
 
     // Validation reads every COEF word once
-    u_src.wait_cycles(4 * NCHAN + 100);
+    u_harness.u_src.wait_cycles(4 * NCHAN + 100);
     read_checked(REG_STATUS, status);
     if (status[STATUS_PLAN_ERR] || !status[STATUS_PENDING])
       fail($sformatf("plan not pending after validation: STATUS 0x%08h", status));
@@ -331,7 +190,7 @@ module tb_occupancy
         if (power > 255) power = 255;
         data[8*i+:8] = 8'(power);
       end
-      u_src.send_beat(data, beat == BEATS - 1, beat == 0 ? 48'(count) : 48'h0);
+      u_harness.u_src.send_beat(data, beat == BEATS - 1, beat == 0 ? 48'(count) : 48'h0);
     end
   endtask
 
@@ -341,7 +200,7 @@ module tb_occupancy
     wait (source_run);
     for (int k = 0; !source_stop; k++) begin
       due = start_cycle + longint'(k) * PERIOD;
-      while (cycle < due) @(negedge clk);
+      while (cycle < due) @(negedge u_harness.clk);
       if (cycle != due) begin
         if (late_starts == 0)
           fail($sformatf("spectrum %0d starts in cycle %0d, due %0d", k, cycle, due));
@@ -358,7 +217,7 @@ module tb_occupancy
     longint due;
     due = start_cycle + longint'(k) * PERIOD + PERIOD / 2;
     if (cycle > due) fail($sformatf("gap after spectrum %0d already passed", k));
-    while (cycle < due) @(negedge clk);
+    while (cycle < due) @(negedge u_harness.clk);
   endtask
 
   // ==========================================================================
@@ -474,16 +333,13 @@ module tb_occupancy
     if (!$value$plusargs("SPECTRA=%d", spectra)) spectra = MIN_SPECTRA;
     void'($urandom(seed));
     noise_seed = int'($urandom());
-    u_sink.set_ready(100, int'(seed));
+    u_harness.u_sink.set_ready(100, int'(seed));
     cycle_limit = (LEAD_IN_LIMIT + longint'(spectra) + 4) * PERIOD + 50_000;
     $display("occupancy: NCHAN %0d, NDM_MAX %0d, %0d spectra, period %0d, seed %0d", NCHAN,
              NDM_MAX, spectra, PERIOD, seed);
 
-    @(negedge clk);
-    check_en = 1'b1;
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    u_harness.apply_reset(RESET_CYCLES);
+    repeat (4) @(negedge u_harness.clk);
 
     program_plan();
     start_cycle = cycle + 16;
@@ -498,7 +354,7 @@ module tb_occupancy
     if (spectra < MIN_SPECTRA)
       fail($sformatf("%0d spectra measured, Target 1 needs %0d", spectra, MIN_SPECTRA));
 
-    errors += u_axil.errors + u_checks.errors;
+    errors += u_harness.u_axil.errors + u_harness.u_checks.errors;
     if (errors > 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
