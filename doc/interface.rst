@@ -235,13 +235,66 @@ held at the input by backpressure from the search never turn into fills.
 Packet input
 ------------
 
-The packet variant is specified here and is not yet built.
+Frames are Ethernet II with IPv4 and UDP and no VLAN tag. Byte ``i`` of a
+frame is carried in beat ``i / 8``, bits ``8(i mod 8)+7 : 8(i mod 8)``. The
+frame length is eight bytes for every beat before the last plus the number of
+set ``tkeep`` bits on the last beat, which must be contiguous from bit 0.
+``tkeep`` of the other beats is ignored. ``o_frame_tready`` is low in reset and
+in the first cycle after reset ends, and high at all other times, because a
+MAC cannot be stalled. The first beat taken after reset starts a frame, so
+the tail of a frame cut by reset is parsed as a frame of its own.
 
-Frames are Ethernet II with IPv4 and UDP and no VLAN tag. The UDP payload
-starts 42 bytes into the frame and holds a 16-byte header followed by one
-spectrum of ``NCHAN`` 8-bit powers in channel order.
+.. list-table:: Frame layout (multi-byte fields big-endian)
+   :header-rows: 1
 
-.. list-table:: UDP payload header (multi-byte fields big-endian)
+   * - bytes
+     - field
+     - checked
+   * - 0-11
+     - destination and source MAC addresses
+     - no, the MAC filters
+   * - 12-13
+     - EtherType
+     - ``0x0800``
+   * - 14
+     - IPv4 version and IHL
+     - ``0x45``
+   * - 16-17
+     - IPv4 total length
+     - ``44 + NCHAN``
+   * - 20-21
+     - flags and fragment offset
+     - MF clear and offset zero, DF ignored
+   * - 23
+     - protocol
+     - 17
+   * - 24-25
+     - header checksum
+     - see below
+   * - 30-33
+     - destination address
+     - ``FE_DST_IP``
+   * - 36-37
+     - UDP destination port
+     - ``FE_DST_PORT``
+   * - 38-39
+     - UDP length
+     - ``24 + NCHAN``
+   * - 42-57
+     - payload header
+     - see below
+   * - 58 on
+     - ``NCHAN`` channel powers, channel 0 first
+     -
+
+Type of service, identification, TTL, source address, source port and the
+UDP checksum are not checked. The header checksum is correct when the ones'
+complement sum of the ten 16-bit words of the IPv4 header, the checksum word
+included, is ``0xFFFF``. IP options (IHL above 5) are not supported and such
+frames count as ``PKT_IP_HDR``. Fragments are never reassembled: a frame
+with MF set or a nonzero offset counts as ``PKT_FRAGMENT``.
+
+.. list-table:: UDP payload header
    :header-rows: 1
 
    * - bytes
@@ -261,56 +314,90 @@ spectrum of ``NCHAN`` 8-bit powers in channel order.
      - ``NCHAN``
    * - 8-15
      - sequence number
-     - the low 48 bits are the spectrum counter
+     - the low 48 bits are the spectrum counter ``s``, the high 16 are ignored
 
 A frame is dropped and counted under the first cause that applies, in this
-order: MAC error on the last beat (``PKT_MAC_ERR``), EtherType other than
-``0x0800`` (``PKT_ETHERTYPE``), IPv4 version other than 4 or IHL other than 5
-(``PKT_IP_HDR``), MF set or a nonzero fragment offset (``PKT_FRAGMENT``), bad
-header checksum (``PKT_IP_CSUM``), protocol other than 17 (``PKT_PROTO``),
-destination address other than ``FE_DST_IP`` or port other than
-``FE_DST_PORT`` (``PKT_DST``), UDP length other than IP total length less 20,
-or a frame shorter than the IP length says (``PKT_LENGTH``), wrong magic,
-version or channel count (``PKT_PAYLOAD``). Every frame counts in
-``PKT_FRAMES``. The UDP checksum is not checked. Bytes after the IP length
-(Ethernet padding) are ignored. ``o_frame_tready`` is high except in reset,
-because a MAC cannot be stalled.
+order:
 
-Reorder window. Valid payloads are held in 16 slots, and sequence numbers
-are compared with the next expected number ``E``. The first valid packet
-after reset sets ``E``.
+1. ``PKT_MAC_ERR``: ``tuser`` set on the last beat.
+2. ``PKT_LENGTH``: a runt of fewer than 58 bytes, or a frame of more than
+   1,518 bytes.
+3. ``PKT_ETHERTYPE``: EtherType other than ``0x0800``.
+4. ``PKT_IP_HDR``: version other than 4 or IHL other than 5.
+5. ``PKT_FRAGMENT``: MF set or a nonzero fragment offset.
+6. ``PKT_IP_CSUM``: bad header checksum.
+7. ``PKT_PROTO``: protocol other than 17.
+8. ``PKT_DST``: destination address other than ``FE_DST_IP`` or port other
+   than ``FE_DST_PORT``.
+9. ``PKT_LENGTH``: IPv4 total length other than ``44 + NCHAN``, UDP length
+   other than ``24 + NCHAN``, or a frame shorter than ``14`` plus the IPv4
+   total length.
+10. ``PKT_PAYLOAD``: wrong magic, version or channel count.
+
+Every frame counts in ``PKT_FRAMES``. Bytes after the IPv4 total length
+(Ethernet padding, or a frame check sequence the MAC passes on) are ignored.
+A frame that passes every check is valid, and its sequence number is then
+handled by the rules below at the cycle of its last beat. Sequence numbers
+are compared modulo 2^48.
+
+Reorder window. Valid payloads are held in 16 slots, and sequence numbers are
+compared with the next expected number ``E``. The first valid packet after
+reset sets ``E = s``, so no fill is made for packets lost before it, and a
+packet numbered below it that arrives later is handled by the rules below.
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - action
+     - counter
    * - ``E - 8 <= s < E``, or ``s`` already held
-     - duplicate or late, dropped, ``FE_LATE``
+     - duplicate or late, dropped
+     - ``FE_LATE``
    * - ``E <= s < E + 8``
      - held; whenever ``E`` is held it is sent on and ``E`` advances
-   * - ``E + 8 <= s <= E + 8 + GAP_FILL_MAX``
+     - ``FE_SPECTRA`` when sent
+   * - ``E + 8 <= s <= E + 7 + GAP_FILL_MAX``
      - the window slides so that ``s`` is its last entry; every number that
-       leaves the window unreceived is sent as a fill, in order
+       leaves the window is sent in order, as data if held and as a fill if
+       not
+     - ``FE_GAP_FILL`` per fill
    * - any other ``s``
-     - resynchronization candidate, dropped, ``FE_STRAY``
-   * - all slots full
-     - dropped, ``PKT_FULL``
+     - resynchronization candidate, dropped
+     - ``FE_STRAY``
+   * - a packet to be held finds every slot in use
+     - dropped, nothing else changes
+     - ``PKT_FULL``
 
-Resynchronization needs a run of ``RESYNC_RUN`` packets continuing the
-candidate's numbering, as for the stream input, and in addition no packet
-that falls inside the current window may arrive during the run. Stale packets
-below ``E - 8`` from a delayed burst therefore never move ``E`` while live
-traffic flows. On resynchronization the held spectra are sent in order, ``E``
-is set from the packet that completed the run, and the search is blanked.
+A slot is in use from the payload header of the packet written into it until
+the search has read its last channel. The search reads one channel per cycle
+while it is ready, so the slots never run out while at most eight packets are
+held and the input averages no more than one spectrum per ``NCHAN`` cycles.
 
-Hold timeout. Each number ``E`` has a deadline: the due time of ``E-1`` plus
-``FE_PERIOD``, where the due time of the first number is its arrival time,
-and a number sent on from the window is due no later than it was sent. When
-``E`` has not arrived by its due time plus ``FE_TIMEOUT``, it is sent as a
-fill and ``E`` advances, whether or not later numbers are held. Deadlines
-advance by one period per number, so two adjacent losses cost no more than
-one. The limits on fills in a row are those of the stream watchdog.
+Resynchronization. A candidate starts a run, and the run is extended by each
+following valid packet that continues its numbering and cleared by any other
+valid packet. Unlike the stream input, a run completes only when it has been
+extended ``RESYNC_RUN`` times and the watchdog has made at least one timeout
+fill since the run started, which shows that the old numbering has stopped.
+Stale packets below ``E - 8`` from a delayed burst are therefore dropped as
+strays while live traffic flows, however many arrive in a row. With the
+watchdog off (``FE_PERIOD = 0``) the count alone decides. When a run
+completes, the numbers from ``E`` up to the highest held one are sent in
+order (held ones as data, the others as fills counted in ``FE_GAP_FILL``),
+then the packet that completed the run is sent with the resynchronized mark,
+``E`` continues from it, ``FE_RESYNC`` counts, ``IRQ_RESYNC`` is raised and the
+search is blanked as after a plan change.
+
+Hold timeout. Each number has a due time. The first valid packet after reset
+or a resynchronization is due when it arrives, every later number is due one
+``FE_PERIOD`` after its predecessor, and a number that is sent on earlier
+than that is due when it is sent. When ``E`` has not been sent by its due
+time plus ``FE_TIMEOUT``, it is sent as a fill, ``E`` advances and
+``FE_TIMEOUT_FILL`` counts, whether or not later numbers are held. Because
+deadlines advance by one period per number, two adjacent losses cost no more
+than one ``FE_TIMEOUT``. The watchdog limits on fills in a row are those of
+the stream input, with "accepted spectrum" read as "packet sent as data".
+With ``FE_PERIOD = 0`` there is no hold timeout.
 
 ``FE_TIMEOUT`` trades reorder depth against trigger latency. The trigger
 bound of ``W + 8`` decimated periods allows about ``3.2`` decimated periods
