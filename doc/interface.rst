@@ -144,8 +144,14 @@ differ only in the input stream. Both take the parameters ``NCHAN`` and
      - 1
      - MAC error, read on the last beat
 
-Every ``ready`` output is low while ``i_rst_n`` is low. Outputs ``o_cand_tvalid``,
-``o_axil_bvalid``, ``o_axil_rvalid``, ``o_irq`` and ``o_trig`` are low in reset.
+Reset is synchronous and takes effect at the first rising edge of ``i_clk``
+at which ``i_rst_n`` is low. Every ``ready`` output is driven from a register.
+It is low from that edge on, in reset and in the first cycle after it, and can
+rise in the second cycle after reset. No transfer is therefore taken in reset
+or in the first cycle after it. A ``ready`` can still be high in the cycle in
+which ``i_rst_n`` first falls, and a beat taken at that edge is lost with the
+rest of the state. Outputs ``o_cand_tvalid``, ``o_axil_bvalid``,
+``o_axil_rvalid``, ``o_irq`` and ``o_trig`` are low in reset.
 
 Stream input
 ------------
@@ -377,27 +383,33 @@ held and the input averages no more than one spectrum per ``NCHAN`` cycles.
 Resynchronization. A candidate starts a run, and the run is extended by each
 following valid packet that continues its numbering and cleared by any other
 valid packet. Unlike the stream input, a run completes only when it has been
-extended ``RESYNC_RUN`` times and the watchdog has made at least one timeout
-fill since the run started, which shows that the old numbering has stopped.
-Stale packets below ``E - 8`` from a delayed burst are therefore dropped as
-strays while live traffic flows, however many arrive in a row. With the
-watchdog off (``FE_PERIOD = 0``) the count alone decides. When a run
-completes, the numbers from ``E`` up to the highest held one are sent in
+extended ``RESYNC_RUN`` times and ``E`` has been overdue (past its due time
+plus ``FE_TIMEOUT``) at some time since the run started, which shows that the
+old numbering has stopped. This holds whether or not the watchdog was still
+allowed to make fills. Stale packets below ``E - 8`` from a delayed burst are
+therefore dropped as strays while live traffic flows, however many arrive in a
+row. With the watchdog off (``FE_PERIOD = 0``) the count alone decides. When a
+run completes, the numbers from ``E`` up to the highest held one are sent in
 order (held ones as data, the others as fills counted in ``FE_GAP_FILL``),
 then the packet that completed the run is sent with the resynchronized mark,
 ``E`` continues from it, ``FE_RESYNC`` counts, ``IRQ_RESYNC`` is raised and the
 search is blanked as after a plan change.
 
-Hold timeout. Each number has a due time. The first valid packet after reset
-or a resynchronization is due when it arrives, every later number is due one
-``FE_PERIOD`` after its predecessor, and a number that is sent on earlier
-than that is due when it is sent. When ``E`` has not been sent by its due
-time plus ``FE_TIMEOUT``, it is sent as a fill, ``E`` advances and
-``FE_TIMEOUT_FILL`` counts, whether or not later numbers are held. Because
-deadlines advance by one period per number, two adjacent losses cost no more
-than one ``FE_TIMEOUT``. The watchdog limits on fills in a row are those of
-the stream input, with "accepted spectrum" read as "packet sent as data".
-With ``FE_PERIOD = 0`` there is no hold timeout.
+Hold timeout. Each number has a due time. A packet that arrives while its
+number is ``E`` is due at its arrival, which keeps the deadlines in step with
+the source. Every other number is due one ``FE_PERIOD`` after its
+predecessor's due time. A packet that arrives ahead of ``E`` and is held never
+moves a due time, so reordering cannot pull the deadlines early. When ``E`` has
+not arrived by its due time plus ``FE_TIMEOUT``, it is sent as a fill, ``E``
+advances and ``FE_TIMEOUT_FILL`` counts, whether or not later numbers are held.
+Held numbers behind it are then sent at once. Because deadlines advance by one
+period per number, two adjacent losses cost no more than one ``FE_TIMEOUT``.
+The watchdog limits on fills in a row are those of the stream input, with
+"accepted spectrum" read as "packet sent as data". When the watchdog has
+stopped at its limit, the next packet that arrives as ``E`` is due at its
+arrival as above. Numbers that leave the window by a slide or a
+resynchronization take their send time as due time. With ``FE_PERIOD = 0``
+there is no hold timeout.
 
 ``FE_TIMEOUT`` trades reorder depth against trigger latency. The trigger
 bound of ``W + 8`` decimated periods allows about ``3.2`` decimated periods
@@ -891,7 +903,14 @@ front-end settings to their reset values, counters, interrupt status, the
 sequence state of the front end and the epoch. RAM contents are not cleared
 and are never relied on: the ``COEF`` words keep whatever they held. After
 reset no plan is active. A transfer offered in the first cycle after reset
-ends waits for ``ready`` and is then taken normally.
+waits one cycle for ``ready`` and is then taken normally.
+
+Reset does not stop a RAM access granted in the cycle in which ``i_rst_n``
+first falls.
+A ``COEF`` write whose AW and W beats were both taken before reset therefore
+lands if the ``COEF`` port was free in that cycle, and is dropped if the plan
+load, validation or a ``COEF`` read still held it off. It gets no response
+in either case.
 
 Concurrent requests
 -------------------
