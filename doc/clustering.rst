@@ -409,7 +409,9 @@ Reset
 Reset empties the event buffer, the table, the release queue and the FIFO,
 clears the storm state, the pending triggers, the overflow flag and the
 loaded plan. ``o_cand_tvalid``, ``o_trig`` and every event are low during
-reset.
+reset. The event buffer takes no hit or batch event in the first cycle after
+reset. None can come then, because the S/N unit leaves reset at the same edge,
+and an assertion checks it.
 
 Verification
 ------------
@@ -455,7 +457,7 @@ no others, have been sent.
      - 60 records with the sink stalled, then drained
    * - ``reset_mid``
      - reset with hits in the event buffer and records in the stream, and a
-       batch event in the first cycle after reset
+       batch event in the second cycle after reset
    * - ``random``
      - five runs of 100 to 150 batches with random pulses, noise, RFI bursts,
        plan changes and backpressure, one with batches back to back

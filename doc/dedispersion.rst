@@ -254,7 +254,7 @@ Four batch slots are held in two-port RAMs, one RAM per four banks
 written into its channel's word of the slot being filled, in nibble ``k``
 through the bit mask. A slot is staged when the ``last`` channel of lane
 3 is taken, and it is freed with ``o_write_done``. ``o_samp_ready`` is low
-in reset and while all four slots are staged.
+in reset, in the first cycle after it and while all four slots are staged.
 
 Plan load
 ---------
@@ -279,7 +279,7 @@ plan. It does not clear the delay lines. After reset the write pointer
 starts at word 0 again, so a window that reaches back before the first
 batch written since reset reads unrelated data. Those samples are
 undefined, and the search blanks them (largest delay plus 16 samples).
-A sample offered in the first cycle after reset ends is taken.
+A sample offered in the first cycle after reset is taken in the second.
 
 Events
 ------
@@ -331,7 +331,8 @@ checked the same way, which covers the four staging RAMs and 16 banks.
        ``CPS + 4 + 16 NDM`` cycles apart
    * - reset in a sweep
      - reset during the read phase, the plan load and the write phase, each
-       followed by a sample taken in the first cycle after it
+       with a sample offered in the first cycle after it and taken in the
+       second
    * - deepest delay and wrap
      - ``NDM = 16`` with a largest delay of exactly 2,040 over 528 batches,
        so the word pointer wraps, and a dispersed pulse whose track crosses

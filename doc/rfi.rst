@@ -60,7 +60,7 @@ Ports
      - ``rfi_ev_t``
      - counter events, one pulse per event
 
-``o_samp_ready`` is low during reset.
+``o_samp_ready`` is low in reset and in the first cycle after it.
 
 Spectra
 -------

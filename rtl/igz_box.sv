@@ -76,7 +76,7 @@ module igz_box
   end
 
   // Read on arrival, write back two cycles later from the registered row
-  assign ram_en   = i_rst_n && (i_dd_valid || valid_s2_r);
+  assign ram_en   = i_dd_valid || valid_s2_r;
   assign ram_we   = valid_s2_r;
   assign ram_addr = valid_s2_r ? ROW_ADDR_W'(beat_s2_r.dm) : ROW_ADDR_W'(i_dd.dm);
 

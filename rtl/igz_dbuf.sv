@@ -63,11 +63,23 @@ module igz_dbuf
   logic  [ SLOTS-1:0] staged_r;
   tags_t              tags_r      [SLOTS];
   logic               stall_r;
+  logic               live_r;
 
   assign lane = i_samp.t[1:0];
-  assign o_samp_ready = i_rst_n && !staged_r[fill_slot_r];
+  assign o_samp_ready = live_r && !staged_r[fill_slot_r];
   assign take = i_samp_valid && o_samp_ready;
   assign batch_end = take && i_samp.last && (lane == 2'd3);
+
+  // Ready comes from this register, never from the reset pin, to keep the
+  // reset net off every output path. It is low in reset and in the first cycle
+  // after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,7 +151,7 @@ module igz_dbuf
         .i_wr_addr(wr_addr),
         .i_wr_data({SAMP_PER_WORD{i_samp.q}}),
         .i_wr_mask(wr_mask),
-        .i_rd_en  (copy_rd_r && i_rst_n),
+        .i_rd_en  (copy_rd_r),
         .i_rd_addr({head_slot_r, copy_index_r}),
         .o_rd_data(stage_rdata[g])
     );
@@ -290,7 +302,7 @@ module igz_dbuf
       row_t addr;
 
       assign bank_wr[e][side] = copy_p2_r && bank_hit && (wr_odd == side[0]);
-      assign en = i_rst_n && (bank_wr[e][side] || rd_en_r[e][side]);
+      assign en = bank_wr[e][side] || rd_en_r[e][side];
       assign addr = bank_wr[e][side] ? wr_row : rd_row_r[e][side];
 
       igz_ram_1p #(

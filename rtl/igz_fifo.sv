@@ -25,14 +25,27 @@ module igz_fifo #(
   logic [LEVEL_W-1:0] level_r;
   logic push;
   logic pop;
+  logic live_r;
 
-  assign o_ready = i_rst_n && (level_r != LEVEL_W'(DEPTH));
+  assign o_ready = live_r && (level_r != LEVEL_W'(DEPTH));
   assign o_valid = (level_r != '0);
   assign o_data = mem_r[rd_ptr_r];
   assign o_level = level_r;
 
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
+
+  // LIVE ENABLE
+  // Ready comes from this register, never from the reset pin, to keep the
+  // reset net off every output path. It is low in reset and in the first cycle
+  // after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
 
   // POINTERS
   always_ff @(posedge i_clk) begin
@@ -60,6 +73,10 @@ module igz_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_ready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_ready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !push);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH));
   a_valid_stable :

@@ -120,9 +120,15 @@ module igz_frb_stream
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Reset is synchronous, so the readies fall at the first edge of reset and
+  // may still be high in the cycle before it.
   a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_spec_tready && !o_axil_awready
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_spec_tready && !o_axil_awready
       && !o_axil_wready && !o_axil_arready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !(i_spec_tvalid && o_spec_tready)
+      && !(i_axil_awvalid && o_axil_awready) && !(i_axil_wvalid && o_axil_wready)
+      && !(i_axil_arvalid && o_axil_arready));
   a_cand_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cand_tvalid && !i_cand_tready |=> o_cand_tvalid && $stable(

@@ -130,7 +130,7 @@ module igz_norm
   samp_t out_data;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
 
-  assign o_spec_ready = i_rst_n && ready_r;
+  assign o_spec_ready = ready_r;
   assign in_accept = i_spec_valid && o_spec_ready;
 
   always_ff @(posedge i_clk) begin
@@ -406,10 +406,9 @@ module igz_norm
   // through a shift register and the head is always the current channel. This
   // keeps a 256-way read mux and write decode off the input path. A spectrum
   // that starts and ends its group needs no partial sum and does not shift.
-  assign acc_sum = (s0_phase0_r ? '0 : acc_r[0]) + DPOWER_W'(s0_power_r);
+  assign acc_sum   = (s0_phase0_r ? '0 : acc_r[0]) + DPOWER_W'(s0_power_r);
   assign acc_shift = s0_valid_r && !(s0_phase0_r && s0_out_r);
-  // The enables are qualified by reset so the RAM sees known values from the first edge
-  assign ram_rd_en = i_rst_n && s0_valid_r && s0_out_r && !tag_r[s0_tag_r].fill && !tag_r[s0_tag_r].init;
+  assign ram_rd_en = s0_valid_r && s0_out_r && !tag_r[s0_tag_r].fill && !tag_r[s0_tag_r].init;
 
   always_ff @(posedge i_clk) begin
     if (acc_shift) begin
@@ -660,7 +659,7 @@ module igz_norm
   logic ram_wr_en;
 
   assign out_tag   = tag_r[st_tag_r[STAGES]];
-  assign ram_wr_en = i_rst_n && st_valid_r[STAGES] && !out_tag.fill;
+  assign ram_wr_en = st_valid_r[STAGES] && !out_tag.fill;
 
   igz_ram_2p #(
       .DEPTH(NCHAN),
@@ -764,7 +763,9 @@ module igz_norm
   // ==========================================================================
 `ifndef SYNTHESIS
   a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_spec_ready);
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_spec_ready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !in_accept);
   a_channel_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_fire && !in_spec_r.first |->

@@ -1,7 +1,7 @@
 // Single-port RAM with bit mask, a simulation model or IHP SG13G2 macros.
 module igz_ram_1p #(
-    parameter int unsigned DEPTH = 1024,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -35,12 +35,12 @@ module igz_ram_1p #(
       logic [TILES*MACRO_WIDTH-1:0] wdata_pad;
       logic [TILES*MACRO_WIDTH-1:0] wmask_pad;
       logic [TILES*MACRO_WIDTH-1:0] rdata_pad;
-      logic [ MACRO_ADDR_W-1:0] addr_pad;
+      logic [MACRO_ADDR_W-1:0] addr_pad;
 
       assign wdata_pad = {{(TILES * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
       assign wmask_pad = {{(TILES * MACRO_WIDTH - WIDTH) {1'b0}}, i_wmask};
-      assign addr_pad = MACRO_ADDR_W'(i_addr);
-      assign o_rdata = rdata_pad[WIDTH-1:0];
+      assign addr_pad  = MACRO_ADDR_W'(i_addr);
+      assign o_rdata   = rdata_pad[WIDTH-1:0];
 
       for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
         logic [MACRO_WIDTH-1:0] tile_wdata;
@@ -182,11 +182,27 @@ module igz_ram_1p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The first edge still sees the start state, before reset has cleared the
+  // enables, so the checks begin after it.
+  logic checks_on;
+
+  initial begin
+    checks_on = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    checks_on <= 1'b1;
+  end
+
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) checks_on && i_en |-> (32'(i_addr) < DEPTH))
   else $error("igz_ram_1p: address %0d beyond depth %0d", i_addr, DEPTH);
   a_ctrl_known :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
+  assert property (@(posedge i_clk) checks_on |-> !$isunknown(
+      i_en
+  ) && (i_en -> !$isunknown(
+      {i_we, i_addr}
+  )));
 `endif
 
 endmodule

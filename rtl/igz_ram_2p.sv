@@ -1,7 +1,7 @@
 // Two-port RAM, one write port with bit mask and one read port, a simulation model or IHP SG13G2 macros.
 module igz_ram_2p #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 16,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -18,7 +18,8 @@ module igz_ram_2p #(
 
   // Read data appear in the cycle after i_rd_en and hold until the next read.
   // A read of the word written in the same cycle returns undefined data in the
-  // macro, so the model returns X and an assertion flags it.
+  // macro. The model, which small RAMs also synthesize to, returns the old word
+  // rather than X, and an assertion flags the read.
 
 `ifdef IGZ_SRAM_MACROS
   localparam int unsigned BITS = DEPTH * WIDTH;
@@ -37,14 +38,14 @@ module igz_ram_2p #(
       logic [TILES*MACRO_WIDTH-1:0] wdata_pad;
       logic [TILES*MACRO_WIDTH-1:0] wmask_pad;
       logic [TILES*MACRO_WIDTH-1:0] rdata_pad;
-      logic [ MACRO_ADDR_W-1:0] wr_addr_pad;
-      logic [ MACRO_ADDR_W-1:0] rd_addr_pad;
+      logic [MACRO_ADDR_W-1:0] wr_addr_pad;
+      logic [MACRO_ADDR_W-1:0] rd_addr_pad;
 
-      assign wdata_pad = {{(TILES * MACRO_WIDTH - WIDTH) {1'b0}}, i_wr_data};
-      assign wmask_pad = {{(TILES * MACRO_WIDTH - WIDTH) {1'b0}}, i_wr_mask};
+      assign wdata_pad   = {{(TILES * MACRO_WIDTH - WIDTH) {1'b0}}, i_wr_data};
+      assign wmask_pad   = {{(TILES * MACRO_WIDTH - WIDTH) {1'b0}}, i_wr_mask};
       assign wr_addr_pad = MACRO_ADDR_W'(i_wr_addr);
       assign rd_addr_pad = MACRO_ADDR_W'(i_rd_addr);
-      assign o_rd_data = rdata_pad[WIDTH-1:0];
+      assign o_rd_data   = rdata_pad[WIDTH-1:0];
 
       for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
         logic [MACRO_WIDTH-1:0] tile_wdata;
@@ -291,11 +292,7 @@ module igz_ram_2p #(
           mem_r[i_wr_addr] <= (mem_r[i_wr_addr] & ~i_wr_mask) | (i_wr_data & i_wr_mask);
         end
         if (i_rd_en) begin
-          if (i_wr_en && (i_wr_addr == i_rd_addr)) begin
-            rdata_r <= 'x;
-          end else begin
-            rdata_r <= mem_r[i_rd_addr];
-          end
+          rdata_r <= mem_r[i_rd_addr];
         end
       end
 
@@ -315,16 +312,33 @@ module igz_ram_2p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The first edge still sees the start state, before reset has cleared the
+  // enables, so the checks begin after it.
+  logic checks_on;
+
+  initial begin
+    checks_on = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    checks_on <= 1'b1;
+  end
+
   a_wr_range :
-  assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH));
+  assert property (@(posedge i_clk) checks_on && i_wr_en |-> (32'(i_wr_addr) < DEPTH));
   a_rd_range :
-  assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH));
+  assert property (@(posedge i_clk) checks_on && i_rd_en |-> (32'(i_rd_addr) < DEPTH));
   a_no_collision :
-  assert property (@(posedge i_clk) !(i_wr_en && i_rd_en && (i_wr_addr == i_rd_addr)))
+  assert property (@(posedge i_clk) checks_on |-> !(i_wr_en && i_rd_en && (i_wr_addr == i_rd_addr)))
   else $error("igz_ram_2p: read and write of word %0d in one cycle", i_rd_addr);
   a_ctrl_known :
-  assert property (@(posedge i_clk) (i_wr_en |-> !$isunknown(i_wr_addr)) and
-      (i_rd_en |-> !$isunknown(i_rd_addr)));
+  assert property (@(posedge i_clk) checks_on |-> !$isunknown(
+      {i_wr_en, i_rd_en}
+  ) && (i_wr_en -> !$isunknown(
+      i_wr_addr
+  )) && (i_rd_en -> !$isunknown(
+      i_rd_addr
+  )));
 `endif
 
 endmodule

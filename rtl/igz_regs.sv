@@ -379,9 +379,7 @@ module igz_regs
 
   assign scan_grant = scan_req && !i_coef_rd_en;
   assign coef_rd_grant = coef_rd_req && !i_coef_rd_en && !scan_req;
-  // A write whose beats were both taken before reset must not reach the RAM in
-  // the first reset cycle, while the handshake state is still being cleared.
-  assign coef_wr_grant = i_rst_n && wr_req && wr_coef && !i_coef_rd_en && !scan_req && !coef_rd_req;
+  assign coef_wr_grant = wr_req && wr_coef && !i_coef_rd_en && !scan_req && !coef_rd_req;
 
   always_comb begin
     ram_en = 1'b1;

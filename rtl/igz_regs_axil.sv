@@ -58,12 +58,22 @@ module igz_regs_axil
   logic  [31:0] rdata_r;
   logic  [ 1:0] rresp_r;
   logic         ar_take;
+  logic         live_r;
 
-  // Readies are gated by the reset itself so they are low from the first
-  // cycle of reset, before the synchronous clear has taken effect.
-  assign o_axil_awready = i_rst_n && !aw_held_r && !bvalid_r;
-  assign o_axil_wready = i_rst_n && !w_held_r && !bvalid_r;
-  assign o_axil_arready = i_rst_n && !rd_busy_r;
+  // Ready comes from this register, never from the reset pin, to keep the
+  // reset net off every output path. It is low in reset and in the first cycle
+  // after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
+  assign o_axil_awready = live_r && !aw_held_r && !bvalid_r;
+  assign o_axil_wready = live_r && !w_held_r && !bvalid_r;
+  assign o_axil_arready = live_r && !rd_busy_r;
 
   assign aw_take = i_axil_awvalid && o_axil_awready;
   assign w_take = i_axil_wvalid && o_axil_wready;
@@ -182,7 +192,9 @@ module igz_regs_axil
       o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable({o_axil_rdata, o_axil_rresp}));
   a_ready_low_in_reset :
   assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);
+      !i_rst_n ##1 !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !aw_take && !w_take && !ar_take);
   a_valid_low_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_axil_bvalid && !o_axil_rvalid);
   a_wr_ack_needs_req :

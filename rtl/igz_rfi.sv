@@ -79,6 +79,7 @@ module igz_rfi
 
   // WRITER
   logic                          in_accept;
+  logic                          live_r;
   logic                          in_first;
   logic                          in_last;
   logic                          plan_switch;
@@ -207,6 +208,17 @@ module igz_rfi
   // ==========================================================================
   // WRITER
   // ==========================================================================
+  // Ready comes from this register, never from the reset pin, to keep the
+  // reset net off every output path. It is low in reset and in the first cycle
+  // after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
   // A half still being read may be refilled one channel behind the reader.
   assign write_blocked = full_r[wr_bank_r] &&
       !(rd_active_r && (rd_bank_r == wr_bank_r) && (wr_chan_r < rd_chan_r));
@@ -215,7 +227,7 @@ module igz_rfi
   // always excluded with the flags of its own block.
   assign start_allowed = !test_pending_r && !(mean_busy && may_end_r);
 
-  assign o_samp_ready = i_rst_n && !write_blocked && (!in_first || start_allowed);
+  assign o_samp_ready = live_r && !write_blocked && (!in_first || start_allowed);
 
   // Normalization updates bit c of i_dead as it sends channel c, so the bit
   // is taken with channel c and used for the next spectrum. Reading the whole
@@ -469,7 +481,7 @@ module igz_rfi
   assign rd_go = rd_active_r || resolved_r[rd_bank_r];
   assign rd_issue = rd_go && credit_ok;
   assign rd_last = (rd_chan_r == CHAN_BITS'(NCHAN - 1));
-  assign buf_rd_en = i_rst_n && rd_issue;
+  assign buf_rd_en = rd_issue;
   assign buf_rd_addr = {rd_bank_r, rd_chan_r};
 
   always_ff @(posedge i_clk) begin
@@ -607,7 +619,9 @@ module igz_rfi
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(handshake));
   a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_samp_ready);
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_samp_ready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !in_accept);
 
   c_block_end_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -124,10 +124,9 @@ module igz_rfi_sk
       .o_rd_data(ram_rd_data)
   );
 
-  // RAM enables stay low in reset, where the pipeline flops are not yet known
-  assign ram_rd_en   = i_rst_n && (i_acc_valid || test_issue);
+  assign ram_rd_en   = i_acc_valid || test_issue;
   assign ram_rd_addr = test_issue ? test_issue_chan_r : i_acc_chan;
-  assign ram_wr_en   = i_rst_n && acc4_valid_r;
+  assign ram_wr_en   = acc4_valid_r;
   assign ram_wr_addr = acc4_chan_r;
   assign ram_wr_data = acc4_sums_r;
 

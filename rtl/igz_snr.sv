@@ -279,7 +279,7 @@ module igz_snr
   assign wb_en = (wb_pending_r != '0) && !rd_en;
 
   always_comb begin
-    ram_en = i_rst_n && (rd_en || wb_en);
+    ram_en = rd_en || wb_en;
     if (rd_en) begin
       ram_addr = {rd_width, (i_box_valid ? group_in : group_r)};
     end else begin

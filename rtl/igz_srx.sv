@@ -118,6 +118,7 @@ module igz_srx
   // ==========================================================================
   // INPUT BEATS
   // ==========================================================================
+  logic live_r;
   logic tready;
   logic beat_fire;
   logic beat_keep;
@@ -127,7 +128,18 @@ module igz_srx
   logic short_spec;
   logic long_spec;
 
-  assign tready = i_rst_n && !slot_full_r[wr_sel_r];
+  // Ready comes from this register, never from the reset pin, to keep the
+  // reset net off every output path. It is low in reset and in the first cycle
+  // after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
+  assign tready = live_r && !slot_full_r[wr_sel_r];
   assign o_spec_tready = tready;
 
   assign beat_fire = i_spec_tvalid && tready;
@@ -469,7 +481,9 @@ module igz_srx
   // ==========================================================================
 `ifndef SYNTHESIS
   a_tready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_spec_tready);
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_spec_tready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !beat_fire);
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_spec_valid && !i_spec_ready |=> o_spec_valid && $stable(

@@ -39,9 +39,11 @@ module fv_fifo_check #(
   // OCCUPANCY MODEL
   logic               started_r = 1'b0;
   logic [LEVEL_W-1:0] count_r;
+  logic               live_r;  // the ready gate: low in reset and one cycle after
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+    live_r    <= i_rst_n;
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
@@ -90,7 +92,7 @@ module fv_fifo_check #(
     if (started_r) begin
       a_level : assert property (level == count_r);
       a_bound : assert property (count_r <= LEVEL_W'(DEPTH));
-      a_ready : assert property (ready == (i_rst_n && (count_r != LEVEL_W'(DEPTH))));
+      a_ready : assert property (ready == (live_r && (count_r != LEVEL_W'(DEPTH))));
       a_valid : assert property (valid == (count_r != '0));
       a_tracked_inside : assert property (!tracked_r || (ahead_r < count_r));
       a_order : assert property (!tracked_out || (data == tracked_data_r));

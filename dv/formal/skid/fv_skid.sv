@@ -34,9 +34,11 @@ module fv_skid #(
   // OCCUPANCY MODEL
   logic       started_r = 1'b0;
   logic [1:0] count_r;
+  logic       live_r;  // the ready gate: low in reset and one cycle after
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+    live_r    <= i_rst_n;
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
@@ -82,12 +84,12 @@ module fv_skid #(
   end
 
   // PROPERTIES
-  // The ready check compares o_ready with registered state and the reset
-  // alone, so it also shows that o_ready never follows i_ready or i_valid.
+  // The ready check compares o_ready with registered state alone, so it also
+  // shows that o_ready never follows i_ready, i_valid or the reset.
   always_ff @(posedge i_clk) begin
     if (started_r) begin
       a_bound : assert property (count_r <= 2'd2);
-      a_ready : assert property (ready == (i_rst_n && (count_r != 2'd2)));
+      a_ready : assert property (ready == (live_r && (count_r != 2'd2)));
       a_valid : assert property (valid == (count_r != '0));
       a_tracked_inside : assert property (!tracked_r || (ahead_r < count_r));
       a_order : assert property (!tracked_out || (data == tracked_data_r));

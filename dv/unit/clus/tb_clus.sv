@@ -286,7 +286,10 @@ module tb_clus;
 
   task automatic send_batch_event(time_t t, bit last, bit release_reset = 0);
     @(posedge clk);
-    if (release_reset) rst_n <= 1'b1;
+    if (release_reset) begin
+      rst_n <= 1'b1;
+      @(posedge clk);
+    end
     batch_valid <= 1'b1;
     batch <= make_batch(t, last);
     if (last) ref_model.batch_end(t, epoch, plan);
@@ -807,7 +810,8 @@ module tb_clus;
     clear_counts();
     set_ready_pct(100);
     next_t = next_t + time_t'(LANES);
-    // A batch event in the first cycle after reset ends
+    // A batch event in the second cycle after reset, the first in which the
+    // event buffer takes one
     epoch  = !epoch;
     hits.delete();
     for (int d = 0; d < 6; d++) hits.push_back(make_hit(next_t + (d % 4), 11 * d, 90 + d));

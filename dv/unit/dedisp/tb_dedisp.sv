@@ -272,7 +272,8 @@ module tb_dedisp;
   endtask
 
   // In reset the source state restarts and a channel 0, lane 0 sample is
-  // offered, so the first cycle after reset can take it
+  // offered. It waits through the first cycle after reset and is taken in
+  // the second.
   always @(posedge clk) begin
     bit holding;
     if (!rst_n) begin
@@ -441,6 +442,7 @@ module tb_dedisp;
   bit              expect_back_to_back = 1'b0;
   bit              back_to_back_armed = 1'b0;
   bit              stall_due = 1'b0;
+  bit              rst_prev = 1'b1;
 
   longint unsigned aligned_reads = 0;
   longint unsigned unaligned_reads = 0;
@@ -476,8 +478,10 @@ module tb_dedisp;
       end
     end else begin
       back_to_back_armed = 1'b0;
-      if (samp_ready) fail("tb_dedisp: ready high in reset");
     end
+    // Ready may still be high at the edge that starts reset
+    if (!rst_prev && samp_ready) fail("tb_dedisp: ready high in reset or in the cycle after it");
+    rst_prev = rst_n;
     stall_due = rst_n && samp_valid && !samp_ready;
   end
 
@@ -737,6 +741,8 @@ module tb_dedisp;
     next_plan = p;
     do_reset($urandom_range(4, 1));
     @(posedge clk);
+    if (samp_valid && samp_ready) fail("tb_dedisp: a sample was taken in the first cycle after reset");
+    @(posedge clk);
     if (samp_valid && samp_ready) resets_taken++;
   endtask
 
@@ -813,8 +819,8 @@ module tb_dedisp;
     if (back_to_back_checks < 3)
       fail($sformatf("tb_dedisp: only %0d back-to-back sweeps", back_to_back_checks));
 
-    // Reset in the read phase, the plan load and the write phase, each
-    // followed by a transfer in the first cycle after it
+    // Reset in the read phase, the plan load and the write phase, each with a
+    // sample offered from the first cycle after it
     src_on = 1'b1;
     src_valid_pct = 100;
     snr_ready_pct = 100;
@@ -829,7 +835,7 @@ module tb_dedisp;
     wait_cycles($urandom_range(CPS + 2, 0));
     reset_and_take(p_deep);
     if (resets_taken != 3)
-      fail($sformatf("tb_dedisp: %0d of 3 resets took a sample at once", resets_taken));
+      fail($sformatf("tb_dedisp: %0d of 3 resets took a sample in the second cycle", resets_taken));
 
     // Deepest delay at NDM 16 over more than one lap of the buffer, with a
     // pulse whose track crosses the word wrap
