@@ -356,9 +356,20 @@ module igz_clus_table
   // ==========================================================================
   // CONTROL
   // ==========================================================================
+  logic live_r;
   logic accept;
 
-  assign o_ready = (state_r == ST_IDLE) || (state_r == ST_HIT_WR);
+  // Ready is gated by a register, not by the reset pin, so it stays low in
+  // reset and in the first cycle after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
+  assign o_ready = live_r && ((state_r == ST_IDLE) || (state_r == ST_HIT_WR));
   assign o_idle  = (state_r == ST_IDLE);
   assign accept  = o_ready && (i_hit_valid || i_end_valid);
 
@@ -387,9 +398,9 @@ module igz_clus_table
           end
         end
         default: begin
-          if (i_hit_valid) begin
+          if (accept && i_hit_valid) begin
             state_r <= ST_HIT_CMP;
-          end else if (i_end_valid) begin
+          end else if (accept && i_end_valid) begin
             state_r <= ST_END_CMP;
           end else begin
             state_r <= ST_IDLE;
@@ -642,6 +653,10 @@ module igz_clus_table
       (i_hit_valid || i_end_valid) |-> o_ready);
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_hit_valid && i_end_valid));
+  a_ready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_ready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !accept);
 `endif
 
 endmodule

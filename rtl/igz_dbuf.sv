@@ -501,6 +501,11 @@ module igz_dbuf
 
   a_win_side_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) win_valid_r |-> !$isunknown(win_side_r));
+
+  a_ready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_samp_ready);
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !take);
 `endif
 `endif
 
