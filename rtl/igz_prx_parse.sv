@@ -3,17 +3,20 @@ module igz_prx_parse
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN = 256,
+    parameter int unsigned SLOTS = 16,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned SLOT_WORDS = NCHAN / 8,
     localparam int unsigned SLOT_WORD_W = $clog2(SLOT_WORDS),
-    localparam int unsigned SLOT_W = 4
+    localparam int unsigned DATA_W = 64,
+    localparam int unsigned KEEP_W = DATA_W / 8
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // FRAME INPUT
     input  logic                      i_frame_tvalid,
     output logic                      o_frame_tready,
-    input  logic    [           63:0] i_frame_tdata,
-    input  logic    [            7:0] i_frame_tkeep,
+    input  logic    [     DATA_W-1:0] i_frame_tdata,
+    input  logic    [     KEEP_W-1:0] i_frame_tkeep,
     input  logic                      i_frame_tlast,
     input  logic                      i_frame_tuser,
     // SETTINGS
@@ -27,7 +30,7 @@ module igz_prx_parse
     output logic                      o_claim,
     output logic                      o_wr_valid,
     output logic    [SLOT_WORD_W-1:0] o_wr_word,
-    output logic    [           63:0] o_wr_data,
+    output logic    [     DATA_W-1:0] o_wr_data,
     output logic                      o_done,
     output logic                      o_done_ok,
     output logic                      o_done_claimed,
@@ -40,25 +43,32 @@ module igz_prx_parse
   localparam int unsigned LEN_W = BEAT_W + 4;
   localparam int unsigned CSUM_W = 20;  // ten 16-bit words without overflow
   localparam int unsigned PART_W = 18;  // four 16-bit words
+  localparam int unsigned FIELD_W = 16;  // two-byte fields and checksum words
+  localparam int unsigned FOLD_W = FIELD_W + 1;
+  localparam int unsigned CSUM_WORDS = DATA_W / FIELD_W;  // checksum words per beat
+  localparam int unsigned IP_ADDR_W = 32;
+  localparam int unsigned FRAG_W = 14;  // MF and the fragment offset
+  localparam int unsigned SEQ_LOW_W = 16;  // sequence bits ahead of channel 0
+  localparam int unsigned CARRY_W = DATA_W - SEQ_LOW_W;  // kept for the next payload word
 
   // Header beats
-  localparam logic [BEAT_W-1:0] BEAT_ETH = 8'd1;  // EtherType, version and IHL
-  localparam logic [BEAT_W-1:0] BEAT_IP = 8'd2;  // total length, fragment, protocol
-  localparam logic [BEAT_W-1:0] BEAT_ADDR = 8'd3;  // checksum, destination address high half
-  localparam logic [BEAT_W-1:0] BEAT_UDP = 8'd4;  // address low half, port, UDP length
-  localparam logic [BEAT_W-1:0] BEAT_MAGIC = 8'd5;  // magic and version
-  localparam logic [BEAT_W-1:0] BEAT_COUNT = 8'd6;  // channel count, sequence high bytes
-  localparam logic [BEAT_W-1:0] BEAT_SEQ = 8'd7;  // sequence low bytes, channels 0 to 5
-  localparam logic [BEAT_W-1:0] BEAT_WORD0 = 8'd8;  // completes payload word 0
+  localparam logic [BEAT_W-1:0] BEAT_ETH = BEAT_W'(1);  // EtherType, version and IHL
+  localparam logic [BEAT_W-1:0] BEAT_IP = BEAT_W'(2);  // total length, fragment, protocol
+  localparam logic [BEAT_W-1:0] BEAT_ADDR = BEAT_W'(3);  // checksum, destination address high half
+  localparam logic [BEAT_W-1:0] BEAT_UDP = BEAT_W'(4);  // address low half, port, UDP length
+  localparam logic [BEAT_W-1:0] BEAT_MAGIC = BEAT_W'(5);  // magic and version
+  localparam logic [BEAT_W-1:0] BEAT_COUNT = BEAT_W'(6);  // channel count, sequence high bytes
+  localparam logic [BEAT_W-1:0] BEAT_SEQ = BEAT_W'(7);  // sequence low bytes, channels 0 to 5
+  localparam logic [BEAT_W-1:0] BEAT_WORD0 = BEAT_W'(8);  // completes payload word 0
   localparam logic [BEAT_W-1:0] BEAT_WORD_END = BEAT_W'(8 + SLOT_WORDS);
 
   // Field values
-  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [FIELD_W-1:0] ETHERTYPE_IPV4 = 16'h0800;
   localparam logic [7:0] VERSION_IHL = 8'h45;
   localparam logic [7:0] PROTO_UDP = 8'd17;
-  localparam logic [15:0] IP_TOTAL_LEN = 16'(44 + NCHAN);
-  localparam logic [15:0] UDP_LEN = 16'(24 + NCHAN);
-  localparam logic [15:0] CHAN_COUNT = 16'(NCHAN);
+  localparam logic [FIELD_W-1:0] IP_TOTAL_LEN = FIELD_W'(44 + NCHAN);
+  localparam logic [FIELD_W-1:0] UDP_LEN = FIELD_W'(24 + NCHAN);
+  localparam logic [FIELD_W-1:0] CHAN_COUNT = FIELD_W'(NCHAN);
   localparam logic [LEN_W-1:0] LEN_MIN = LEN_W'(58);
   localparam logic [LEN_W-1:0] LEN_MAX = LEN_W'(1518);
   localparam logic [LEN_W-1:0] LEN_FULL = LEN_W'(58 + NCHAN);
@@ -81,12 +91,12 @@ module igz_prx_parse
   // ==========================================================================
   // INPUT REGISTER
   // ==========================================================================
-  logic        live_r;
-  logic        in_valid_r;
-  logic [63:0] in_data_r;
-  logic [ 7:0] in_keep_r;
-  logic        in_last_r;
-  logic        in_user_r;
+  logic              live_r;
+  logic              in_valid_r;
+  logic [DATA_W-1:0] in_data_r;
+  logic [KEEP_W-1:0] in_keep_r;
+  logic              in_last_r;
+  logic              in_user_r;
 
   assign o_frame_tready = live_r;
 
@@ -131,32 +141,32 @@ module igz_prx_parse
     at_beat = in_valid_r && (beat_r == beat);
   endfunction
 
-  logic [7:0][7:0] beat_bytes;  // byte n of the registered beat
+  logic [KEEP_W-1:0][7:0] beat_bytes;  // byte n of the registered beat
 
   assign beat_bytes = in_data_r;
 
   // ==========================================================================
   // HEADER FIELD CHECKS
   // ==========================================================================
-  logic   [31:0] dst_ip_r;
-  logic   [15:0] dst_port_r;
-  logic          ethertype_ok_r;
-  logic          ip_hdr_ok_r;
-  logic          total_len_ok_r;
-  logic          fragment_ok_r;
-  logic          proto_ok_r;
-  logic          dst_high_ok_r;
-  logic          dst_low_ok_r;
-  logic          port_ok_r;
-  logic          udp_len_ok_r;
-  logic          magic_ok_r;
-  logic          version_ok_r;
-  logic          chan_ok_r;
-  count_t        seq_r;
-  logic   [13:0] frag_field;  // MF and the fragment offset
-  logic          fields_ok;
+  logic   [IP_ADDR_W-1:0] dst_ip_r;
+  logic   [  FIELD_W-1:0] dst_port_r;
+  logic                   ethertype_ok_r;
+  logic                   ip_hdr_ok_r;
+  logic                   total_len_ok_r;
+  logic                   fragment_ok_r;
+  logic                   proto_ok_r;
+  logic                   dst_high_ok_r;
+  logic                   dst_low_ok_r;
+  logic                   port_ok_r;
+  logic                   udp_len_ok_r;
+  logic                   magic_ok_r;
+  logic                   version_ok_r;
+  logic                   chan_ok_r;
+  count_t                 seq_r;
+  logic   [   FRAG_W-1:0] frag_field;
+  logic                   fields_ok;
 
-  assign frag_field = {beat_bytes[4][5:0], beat_bytes[5]};
+  assign frag_field = FRAG_W'({beat_bytes[4], beat_bytes[5]});
 
   // Every field but the checksum, all known by the sequence beat
   assign fields_ok = ethertype_ok_r && ip_hdr_ok_r && total_len_ok_r && fragment_ok_r &&
@@ -194,10 +204,10 @@ module igz_prx_parse
         proto_ok_r <= (beat_bytes[7] == PROTO_UDP);
       end
       if (at_beat(BEAT_ADDR)) begin
-        dst_high_ok_r <= ({beat_bytes[6], beat_bytes[7]} == dst_ip_r[31:16]);
+        dst_high_ok_r <= ({beat_bytes[6], beat_bytes[7]} == dst_ip_r[IP_ADDR_W-1:FIELD_W]);
       end
       if (at_beat(BEAT_UDP)) begin
-        dst_low_ok_r <= ({beat_bytes[0], beat_bytes[1]} == dst_ip_r[15:0]);
+        dst_low_ok_r <= ({beat_bytes[0], beat_bytes[1]} == dst_ip_r[FIELD_W-1:0]);
         port_ok_r <= ({beat_bytes[4], beat_bytes[5]} == dst_port_r);
         udp_len_ok_r <= ({beat_bytes[6], beat_bytes[7]} == UDP_LEN);
       end
@@ -208,10 +218,10 @@ module igz_prx_parse
       end
       if (at_beat(BEAT_COUNT)) begin
         chan_ok_r <= ({beat_bytes[0], beat_bytes[1]} == CHAN_COUNT);
-        seq_r[47:16] <= {beat_bytes[4], beat_bytes[5], beat_bytes[6], beat_bytes[7]};
+        seq_r[COUNT_W-1:SEQ_LOW_W] <= {beat_bytes[4], beat_bytes[5], beat_bytes[6], beat_bytes[7]};
       end
       if (at_beat(BEAT_SEQ)) begin
-        seq_r[15:0] <= {beat_bytes[0], beat_bytes[1]};
+        seq_r[SEQ_LOW_W-1:0] <= {beat_bytes[0], beat_bytes[1]};
       end
     end
   end
@@ -221,7 +231,7 @@ module igz_prx_parse
   // ==========================================================================
   // The ten header words are bytes 14-33: the top word of beat 1, all of
   // beats 2 and 3, the bottom word of beat 4.
-  logic [3:0] word_mask;
+  logic [CSUM_WORDS-1:0] word_mask;
   logic [PART_W-1:0] part_sum;
   logic part_valid_r;
   logic part_first_r;
@@ -230,24 +240,24 @@ module igz_prx_parse
   logic acc_done_r;
   logic [CSUM_W-1:0] acc_r;
   logic fold_valid_r;
-  logic [16:0] fold_r;
+  logic [FOLD_W-1:0] fold_r;
   logic csum_ok_r;
 
   always_comb begin
-    word_mask = 4'b0000;
+    word_mask = '0;
     if (in_valid_r) begin
       unique case (beat_r)
-        BEAT_ETH: word_mask = 4'b1000;
-        BEAT_IP, BEAT_ADDR: word_mask = 4'b1111;
-        BEAT_UDP: word_mask = 4'b0001;
-        default: word_mask = 4'b0000;
+        BEAT_ETH: word_mask[CSUM_WORDS-1] = 1'b1;
+        BEAT_IP, BEAT_ADDR: word_mask = '1;
+        BEAT_UDP: word_mask[0] = 1'b1;
+        default: word_mask = '0;
       endcase
     end
   end
 
   always_comb begin
     part_sum = '0;
-    for (int w = 0; w < 4; w++) begin
+    for (int w = 0; w < CSUM_WORDS; w++) begin
       if (word_mask[w]) begin
         part_sum = part_sum + PART_W'({beat_bytes[2*w], beat_bytes[2*w+1]});
       end
@@ -277,14 +287,14 @@ module igz_prx_parse
       // that carry back can never give all ones and the second add is left out.
       fold_valid_r <= acc_done_r;
       if (fold_valid_r) begin
-        csum_ok_r <= (fold_r == 17'h0FFFF);
+        csum_ok_r <= (fold_r == FOLD_W'({FIELD_W{1'b1}}));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     part_r <= part_sum;
-    fold_r <= 17'(acc_r[15:0]) + 17'(acc_r[CSUM_W-1:16]);
+    fold_r <= FOLD_W'(acc_r[FIELD_W-1:0]) + FOLD_W'(acc_r[CSUM_W-1:FIELD_W]);
   end
 
   // ==========================================================================
@@ -318,11 +328,11 @@ module igz_prx_parse
   // ==========================================================================
   // Channel 0 is byte 2 of the sequence beat, so word k takes the upper six
   // bytes of beat 7 + k and the lower two of beat 8 + k.
-  logic [47:0] prev_high_r;
+  logic [CARRY_W-1:0] prev_high_r;
   logic payload_beat;
   logic wr_valid_r;
   logic [SLOT_WORD_W-1:0] wr_word_r;
-  logic [63:0] wr_data_r;
+  logic [DATA_W-1:0] wr_data_r;
   logic [SLOT_WORD_W-1:0] word_offset;
 
   assign payload_beat = in_valid_r && (beat_r >= BEAT_WORD0) && (beat_r < BEAT_WORD_END);
@@ -338,11 +348,11 @@ module igz_prx_parse
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
-      prev_high_r <= in_data_r[63:16];
+      prev_high_r <= in_data_r[DATA_W-1:SEQ_LOW_W];
     end
     if (payload_beat) begin
       wr_word_r <= word_offset;
-      wr_data_r <= {in_data_r[15:0], prev_high_r};
+      wr_data_r <= {in_data_r[SEQ_LOW_W-1:0], prev_high_r};
     end
   end
 
@@ -370,7 +380,7 @@ module igz_prx_parse
 
   always_ff @(posedge i_clk) begin
     if (in_end) begin
-      end_len_r <= {beat_r, 3'b000} + LEN_W'($countones(in_keep_r));
+      end_len_r <= LEN_W'(beat_r) * LEN_W'(KEEP_W) + LEN_W'($countones(in_keep_r));
       end_mac_err_r <= in_user_r;
     end
   end
@@ -476,40 +486,68 @@ module igz_prx_parse
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic claim_seen_r;  // a claim since the current frame started
+  localparam int unsigned DONE_DELAY = 4;  // last beat taken to o_done
+
+  // Frame state at the window side, opened by o_claim and closed by o_done
+  logic frame_claimed_r;
+  logic [SLOT_WORD_W:0] words_written_r;
+  logic last_taken;
+
+  assign last_taken = i_frame_tvalid && o_frame_tready && i_frame_tlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      claim_seen_r <= 1'b0;
-    end else if (in_end) begin
-      claim_seen_r <= 1'b0;
-    end else if (claim_now) begin
-      claim_seen_r <= 1'b1;
+      frame_claimed_r <= 1'b0;
+      words_written_r <= '0;
+    end else if (o_done) begin
+      frame_claimed_r <= 1'b0;
+      words_written_r <= '0;
+    end else begin
+      if (o_claim) begin
+        frame_claimed_r <= 1'b1;
+      end
+      if (o_wr_valid) begin
+        words_written_r <= words_written_r + 1'b1;
+      end
     end
   end
 
   // The edge that first samples reset can still take a beat, which is dropped
   a_tready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_frame_tready);
+
+  // Claims
   a_one_claim_per_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim |-> !claim_seen_r);
-  a_claim_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim |-> i_free_valid && !$isunknown(
-      i_free_slot
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim |-> !frame_claimed_r);
+  a_claim_slot_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim |-> !$isunknown(i_free_slot));
+
+  // Payload words 0 up, once each, only inside a claimed frame
   a_write_claimed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> $past(
-      claimed_r || claim_now
-  ));
-  a_word_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> frame_claimed_r);
+  a_write_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_valid |-> (32'(o_wr_word) < SLOT_WORDS));
-  a_done_follows_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_end |-> ##3 o_done);
-  a_done_has_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> $past(in_end, 3));
+      o_wr_valid |-> (32'(words_written_r) < SLOT_WORDS) &&
+      (32'(o_wr_word) == 32'(words_written_r)))
+  else $error("igz_prx_parse: word %0d written after %0d words", o_wr_word, words_written_r);
+  a_write_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> !o_done);
+
+  // Decisions
+  a_done_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done |-> (o_done_claimed == frame_claimed_r));
   a_claimed_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_claimed |-> o_done);
+  a_valid_payload_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && o_done_ok && o_done_claimed |-> (32'(words_written_r) == SLOT_WORDS));
+  a_done_after_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_taken |-> ##DONE_DELAY o_done);
+  a_done_has_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> $past(
+      last_taken, DONE_DELAY
+  ));
   a_one_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done |-> o_ev.frames && !o_ev.full && ($countones(
@@ -521,6 +559,7 @@ module igz_prx_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_frame_tready, o_claim, o_wr_valid, o_done, o_done_ok, o_done_claimed, o_ev}
   ));
+
   if (NCHAN % 8 != 0 || NCHAN < 32 || NCHAN > NCHAN_LIMIT) begin : g_bad_nchan
     $error("igz_prx_parse: NCHAN must be a multiple of 8 in 32..256");
   end

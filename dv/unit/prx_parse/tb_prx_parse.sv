@@ -6,6 +6,8 @@ module tb_prx_parse;
   // SETTINGS
   // ==========================================================================
   parameter int unsigned NCHAN = TEST_NCHAN;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned SLOT_WORDS = NCHAN / 8;
   localparam int unsigned SLOT_WORD_W = $clog2(SLOT_WORDS);
   localparam int CYCLE_LIMIT = 2_000_000;
@@ -70,7 +72,7 @@ module tb_prx_parse;
   logic                      frame_tuser = 1'b0;
   fe_cfg_t                   fe_cfg;
   logic                      free_valid = 1'b0;
-  logic    [            3:0] free_slot = '0;
+  logic    [     SLOT_W-1:0] free_slot = '0;
   logic                      claim;
   logic                      wr_valid;
   logic    [SLOT_WORD_W-1:0] wr_word;
@@ -92,7 +94,8 @@ module tb_prx_parse;
   end
 
   igz_prx_parse #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .SLOTS(SLOTS)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -429,7 +432,7 @@ module tb_prx_parse;
   int cut_beats[7] = '{1, 3, 6, 7, 8, 9, 10};
 
   always @(negedge clk) begin
-    free_slot <= 4'($urandom);
+    free_slot <= SLOT_W'($urandom);
     case (free_mode)
       0: free_valid <= 1'b0;
       1: free_valid <= 1'b1;
