@@ -1,0 +1,4 @@
+rtl/igz_pkg.sv
+rtl/igz_ram_1p.sv
+rtl/igz_prx_win.sv
+dv/unit/prx_win/tb_prx_win.sv
