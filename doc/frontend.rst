@@ -20,7 +20,7 @@ We store each incoming spectrum in one of two spectrum slots (flops,
 ``NCHAN`` bytes each). A spectrum is classified in the cycle of its last beat,
 using the counter taken from ``tuser`` on its first beat. An accepted spectrum
 is committed to its slot at once and the next spectrum goes to the other
-slot. ``o_spec_tready`` is low only in reset and while the slot to be written
+slot. ``o_spec_tready`` is low only in reset, in the first cycle after it, and while the slot to be written
 next is still committed, that is while both slots are full. A dropped
 spectrum (short, long, late or stray) frees its slot at once, so it never
 costs a cycle of ``tready``.
@@ -110,13 +110,284 @@ that count is below ``GAP_FILL_MAX`` (values above 8 act as 8), while
 its fills wait behind the last accepted spectrum. The watchdog is off until the first
 spectrum after reset has set ``N``.
 
+Packet parser
+-------------
+
+In the packet variant ``igz_prx`` takes the place of ``igz_srx``. Its parser
+(``igz_prx_parse``) checks every frame, realigns the channel powers and writes
+them into a payload slot, and its reorder window (``igz_prx_win``) owns the
+slots and applies the sequence rules. The parser takes one beat per cycle and
+never stalls. ``o_frame_tready`` comes straight from a register that is low in
+reset and in the first cycle after it.
+
+.. list-table:: Parser to window
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``i_free_valid``, ``i_free_slot``
+     - a free slot exists, and which one (from the window)
+   * - ``o_claim``
+     - the parser takes the offered slot for the current frame
+   * - ``o_wr_valid``, ``o_wr_word``, ``o_wr_data``
+     - one payload word of the claimed slot, in the layout of the stream input
+   * - ``o_done``
+     - one pulse per frame, with the decision below
+   * - ``o_done_ok``
+     - the frame passed every check
+   * - ``o_done_claimed``
+     - a slot was claimed for the frame
+   * - ``o_done_seq``
+     - the low 48 bits of the sequence number
+
+Checks
+~~~~~~
+
+Every beat is registered on entry. A beat count, saturating at 255, gives its
+position in the frame, and the header fields sit at fixed beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bytes
+     - fields
+   * - 1
+     - 8-15
+     - EtherType, version and IHL, first checksum word
+   * - 2
+     - 16-23
+     - total length, fragment field, protocol, four checksum words
+   * - 3
+     - 24-31
+     - four checksum words, destination address bits 31:16
+   * - 4
+     - 32-39
+     - destination address bits 15:0, port, UDP length, last checksum word
+   * - 5
+     - 40-47
+     - magic, payload version
+   * - 6
+     - 48-55
+     - channel count, sequence bits 47:16
+   * - 7
+     - 56-63
+     - sequence bits 15:0, channels 0 to 5
+
+Each field is compared while its beat is in the input register, and only its
+pass flag is kept. The header checksum is summed as the beats pass. The words
+of one beat go into a partial sum, the partial sums are accumulated in 20
+bits, and the accumulator is folded once and compared with ``0xFFFF``. The
+second end-around add is left out because a carry out of the fold leaves at
+most 8 in the low half. The checksum flag is ready four cycles after beat 4
+reaches the input register, which is no later than one cycle after beat 7.
+
+At the last beat we register the frame length (eight bytes per earlier beat
+plus the set ``tkeep`` bits). In the next cycle the length limits and the
+field flags form a vector of failed rules, and in the cycle after that the
+first failed rule, in the order of the interface, selects the ``PKT_*`` pulse.
+The decision leaves the parser exactly four cycles after the cycle in which
+the last beat is taken, and the window takes this ``o_done`` cycle as the
+cycle of the last beat. The next frame changes its first field flag two
+cycles after the flags are read, so frames of one beat each, back to back,
+are all decided. Length rule 9 tests the length against ``58 + NCHAN``. A
+frame whose total length field differs from ``44 + NCHAN`` already fails that
+rule, so this is the same as testing against 14 plus the field.
+
+Slot claim and payload
+~~~~~~~~~~~~~~~~~~~~~~
+
+One cycle after beat 7 reaches the input register the sequence number is
+complete. The parser raises ``o_claim`` in that cycle together with
+``i_free_valid``, so the window marks the slot it is offering. A claim is
+made only when
+
+* the frame has a beat after beat 7,
+* every field check except the checksum has passed, and
+* ``i_free_valid`` is high in that cycle.
+
+There is no second attempt. A frame that finds no free slot runs on to its
+decision with ``o_done_claimed`` low, and the window counts it as
+``PKT_FULL`` if it is valid. The claim does not wait for the MAC error, the
+frame length or the checksum, so a frame that fails only those holds its
+slot until the window frees it at the decision.
+
+Payload word ``k`` (channels ``8k`` to ``8k+7``) is made of bytes ``58+8k`` to
+``65+8k``, that is the upper six bytes of beat ``7+k`` and the lower two of
+beat ``8+k``. It is written one cycle after beat ``8+k`` reaches the input
+register, for ``k`` below ``NCHAN/8`` and only while the frame holds a claim.
+Bytes after the last word are never written. A frame that ends early leaves the
+rest of its slot unwritten and is dropped as ``PKT_LENGTH``.
+
+Reset
+~~~~~
+
+Reset clears the beat count, the field flags and the decision pipeline, so a
+frame whose decision has not yet left the parser gets none. The beat taken
+at the edge that first samples reset is dropped. After reset the first beat
+taken starts a frame, and the tail of a cut frame is checked as a frame of its
+own.
+
+The unit testbench (``dv/unit/prx_parse``) checks every decision, claim and
+payload word against a byte-level reading of the frame rules. It covers every
+drop cause alone and in pairs, the length limits (57, 58, 1,518 and 1,519
+bytes, and frames past 2,048 bytes), ``tlast`` on the first beat, back-to-back
+frames, slots that are not offered, reset in mid-frame and during a decision,
+and 600 random frames with gaps, random offers and random resets.
+
+Reorder window
+--------------
+
+The reorder window (``igz_prx_win``) owns the 16 payload slots, applies the
+sequence rules of the interface and sends spectra to the core in exactly the
+format of the stream front end. The slots are one single-port RAM of
+``16 x NCHAN/8`` words of 64 bits, addressed by slot and word. Parser writes
+always take the port.
+
+.. list-table:: Parameters (only the proof changes the last four)
+   :header-rows: 1
+
+   * - parameter
+     - value
+     - meaning
+   * - ``NCHAN``
+     - build
+     - channels per spectrum, a power of two of at least 16
+   * - ``WINDOW``
+     - 8
+     - numbers held from ``E`` on
+   * - ``SLOTS``
+     - 16
+     - payload slots
+   * - ``GAP_LIMIT``
+     - 8
+     - largest ``GAP_FILL_MAX``
+   * - ``SEQ_W``
+     - 48
+     - bits of the sequence number kept
+
+Decisions
+~~~~~~~~~
+
+The window takes the ``o_done`` cycle as the cycle of the last beat. The
+parser outputs are registered in the cycle after it, the difference ``s - E``
+and the match with the open resynchronization run are formed in the next, and
+the decision is taken two cycles after ``o_done``. Every valid packet is
+classified in this fixed time, whatever the window is releasing. A valid
+frame is at least 90 bytes long, so valid packets come at least 12 cycles
+apart, and the window relies on at least ``max(GAP_LIMIT + 1, WINDOW)``
+(9) cycles.
+
+The numbers are kept in a line of 32 entries, each with a held bit, a timeout
+mark and a slot index. The window is the eight entries from ``E`` on. A
+decision moves ``E`` in one cycle past every number that leaves the window:
+the numbers passed by a slide, the held numbers that follow, and the numbers
+flushed by a resynchronization. These numbers stay in the line below ``E`` and
+enter the release queue one per cycle, as data if held and as fills if not.
+A decision therefore costs one cycle however many numbers it releases, and
+the line below ``E`` never holds more than ``WINDOW + max(GAP_LIMIT + 1,
+WINDOW)`` (17) numbers, which leaves the window clear of them.
+
+``FE_LATE``, ``FE_STRAY``, ``FE_RESYNC`` and ``PKT_FULL`` count at the
+decision. ``FE_SPECTRA``, ``FE_GAP_FILL`` and ``FE_TIMEOUT_FILL`` count as the
+number enters the release queue, at most 17 cycles after its decision. A
+packet that a resynchronization flushes is counted as data in
+``FE_SPECTRA``, and the packet that completes the run counts in both
+``FE_RESYNC`` and ``FE_SPECTRA``.
+
+Hold timeout
+~~~~~~~~~~~~
+
+A timer holds the time left to the deadline of ``E`` (its due time plus
+``FE_TIMEOUT``). When a decision at cycle ``t`` sends ``m`` numbers on, the
+deadline of the new ``E`` becomes the smaller of the old deadline plus
+``m x FE_PERIOD`` and ``t + FE_PERIOD + FE_TIMEOUT``, which is the due-time
+rule of the interface applied to each number sent. The product is formed in
+the two cycles after the decision, so deadlines are exact for ``FE_PERIOD`` of
+3 or more. The first packet after reset or a resynchronization sets the
+deadline to ``t + FE_PERIOD + FE_TIMEOUT``, and so does writing a nonzero
+``FE_PERIOD`` while the watchdog is off.
+
+A timeout fill for ``E`` is made in the first cycle at or after its deadline in
+which
+
+* no valid packet is between its ``o_done`` and its decision,
+* the numbers of the last decision have all entered the release queue,
+* the fill limits of the stream input allow it, with ``wd_run`` cleared by
+  every packet that enters the release queue as data, and
+* fewer than 32,768 fills wait at the end of the release queue.
+
+A packet whose ``o_done`` comes up to two cycles after the deadline is
+therefore still classified first. While a fill waits, the deadline stays at
+the current cycle, so the next fill follows one ``FE_PERIOD`` after the one
+that is finally made. As on the stream input, a fill made while later numbers
+are held releases them at once.
+
+The interface completes a resynchronization run only after a timeout fill
+since the run began. We count a deadline of ``E`` that passes since the run
+began in the same way, whether the fill is made or waits at the fill limit.
+After an outage longer than the fill limit the watchdog makes no more fills,
+and a source that restarts its numbering would otherwise never be taken.
+
+Release queue and read-out
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release queue is a FIFO of data slots. Each slot carries the number of
+fills queued just ahead of it, and a tail count holds the fills after the last
+data slot. The output starts a fill whenever fills are ahead, and a data
+spectrum when its first word has been fetched. The count of a fill is the
+count of the previous spectrum plus one, and a data spectrum carries the
+count stored with its slot. Spectra leave one channel per cycle while
+``i_spec_ready`` is high, as from the stream front end.
+
+Payload words are read ahead into a four-word buffer in cycles without a
+parser write. The RAM output goes straight into a register, so a word reaches
+the buffer three cycles after its read. A write burst of ``NCHAN/8`` words
+stops the reads, and the buffer covers 32 channels of it, so a burst costs a
+few idle cycles at most. A slot is freed when the last channel of its
+spectrum is taken, or at the decision when its packet is not held. The slot
+offered to the parser is the lowest free one, and it is registered.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/prx_win``) drives the parser side directly and
+checks every spectrum, its count, flags and powers, the slot offer in every
+cycle and the seven counters against a reference of the packet rules written
+in the testbench. It runs with ``NCHAN = 32`` through these sequences: in
+order, reorder inside and beyond the window, duplicates, slides with fills, a
+large jump, a restart from 0, held packets flushed by a resynchronization, bad
+frames with and without a claim, backpressure on the output, ``PKT_FULL`` with
+the output stalled, releases draining while packets arrive at line rate, a
+short fill range with ``RESYNC_RUN = 0``, single, adjacent and displaced
+losses under the hold timeout, stale packets between live ones, an outage to
+the fill limit followed by a source restart, the plan limit on fills in a
+row, loss of the first packets after reset, reset in mid-traffic, and 200
+random packets with and without the timeout.
+
+The invariants of the window are concurrent assertions in the RTL, written as
+one expression each so that the proof takes the same text. They state that
+every slot in use has exactly one owner, that every held entry carries the
+number of its place in the line, that numbers enter the release queue and
+leave the output in order, that a fill never takes the number of a held
+packet, and that every valid packet is either taken or counted under exactly
+one drop cause (``FE_LATE``, ``FE_STRAY`` or ``PKT_FULL``). ``make formal``
+proves them for all time with SymbiYosys, by k-induction of depth 3, at a
+window of 2 and of 4 with twice as many slots, ``GAP_LIMIT`` equal to the
+window, ``NCHAN = 16`` and 6- and 7-bit sequence numbers. The proof drives
+the parser side with every legal sequence from reset, valid packets at least
+``max(GAP_LIMIT + 1, WINDOW)`` cycles apart, and any settings with
+``FE_PERIOD`` and ``FE_TIMEOUT`` below 8. It leaves out reset after the first
+cycle and the payload data, which the RAM is cut out for. The window-4 task
+takes about six minutes.
+
 Normalizer
 ----------
 
 Norm takes one channel per cycle for as long as its output is taken. The
 pipeline never stalls. Its samples enter a 32-entry output FIFO, and
-``o_spec_ready`` is high (outside reset) while that FIFO holds 16 entries or
-fewer, which leaves room for every channel in flight. Under a long output
+``o_spec_ready`` is high (from the second cycle after reset) while that FIFO
+holds 16 entries or fewer, which leaves room for every channel in flight. Under a long output
 stall, input is therefore refused about 16 cycles after the output stops.
 
 Plans and decimation groups
