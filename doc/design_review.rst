@@ -24,7 +24,8 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
      - high
      - A watchdog in the front end sends a fill for each spectrum that is
        overdue by ``FE_TIMEOUT``, at the nominal period.
-     - ``top_outage_8``, ``top_outage_20`` (trigger bounds checked)
+     - ``top_outage_8``, ``top_outage_20``, ``top_pkt_outage_8``,
+       ``top_pkt_outage_20`` (trigger bounds checked)
    * - DR-2
      - The packet reorder window holds seven packets behind a lost one at
        DECIM 1, so nine spectra leave at once and the trigger comes 12.5
@@ -32,7 +33,8 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
      - high
      - The hold timeout is a host setting chosen with DECIM, and deeper
        reordering at low DECIM is handled as loss (interface, "Packet input").
-     - not built: the packet variant is specified, not yet built
+     - ``top_pkt_displace_decim1``, ``top_pkt_displace_decim8``,
+       ``top_pkt_loss_decim1`` (trigger bounds checked)
    * - DR-3
      - 17 unrelated hits in one batch: closing the oldest cluster does not
        free its entry, and releasing its record at once would send records
@@ -47,7 +49,7 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
      - high
      - A jump outside the fill range is a resynchronization candidate and
        needs a run of ``RESYNC_RUN`` continuing spectra.
-     - ``top_restart_stray``
+     - ``top_restart_stray``, ``top_pkt_restart``, ``top_pkt_restart_stray``
    * - DR-5
      - The host rewrites a COEF word between APPLY and the switch. The plan
        is validated on the old maximum and delays wrap to 11 bits.
@@ -126,14 +128,15 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
      - high
      - Each sequence number gets a deadline that advances by one period per
        number (interface, "Packet input").
-     - not built: rule specified, test planned with the packet variant
+     - ``top_pkt_loss_decim1``, ``prx_win`` (unit)
    * - SR-4
      - Two stale packets in a row moved the packet window back and blanked
        the search twice.
      - high
-     - A resynchronization needs a run of ``RESYNC_RUN`` packets and no
-       packet inside the current window during the run.
-     - not built: rule specified, test planned with the packet variant
+     - A resynchronization needs a run of ``RESYNC_RUN`` packets, and the
+       expected number must have been overdue during the run, which live
+       traffic never lets happen.
+     - ``top_pkt_stale_pair``, ``top_pkt_resync_count``, ``prx_win`` (unit)
    * - SR-5
      - Spectra that arrive back to back across an SK block end used old flags
        for the zero-DM sum of the first spectrum of the new block, so results
@@ -176,3 +179,116 @@ Findings of our own after the review
      - medium
      - ``BLANK`` is gated by ``ACTIVE``.
      - ``top_regs`` (reset value of every register)
+   * - Packet deadlines: a held packet sent early with a filled predecessor
+       pulled every later deadline early, so after one swap at ``FE_TIMEOUT``
+       below half a period every packet was filled and then dropped as late.
+       A source slightly slower than ``FE_PERIOD`` drifted into the same state.
+     - high
+     - A packet that arrives as ``E`` is due at its arrival, and held
+       packets never move a due time.
+     - ``top_pkt_swap_deadline``, ``top_pkt_slow_source``
+   * - A resynchronization run completed only after a timeout fill, and the
+       watchdog stops filling at its limit, so a source that came back far
+       ahead after a long outage was dropped as strays for good.
+     - high
+     - The run completes once ``E`` has been overdue since the run started,
+       whether or not a fill was allowed.
+     - ``top_pkt_outage_resync``
+   * - The ready outputs and several RAM enables were formed with the raw
+       reset, which was the worst path of several units and of the layout.
+     - medium
+     - Every ready comes from a register that is low in reset and the cycle
+       after it, and RAM enables use reset registers only.
+     - port assertions in every top-level test, ``top_reset_mid_case``,
+       ``regs`` (unit)
+
+Review of the S/N-stage change
+------------------------------
+
+The S/N target was missed by a noise estimate that read high on wide pulses.
+The fix keeps statistics for width 1 only and derives the other widths from
+them (mean times ``w``, deviation times the square root of ``w``), censors
+values beyond two deviations, holds a group that carries a pulse, and adds the
+plan field ``SNR_RATE``. Two reviews with no part in the proposal worked cases
+through it before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR2-1
+     - A hold on values far on either side let a low entry stay low: one
+       seed of 50,000 noise spectra gave 61 false candidates at width 16.
+     - high
+     - The hold counts only values above the mean, never starts before the
+       eighth update and lets the fourth update in a row through.
+     - ``model`` (``test_low_values_do_not_hold``,
+       ``test_settled_group_with_a_pulse_holds_three_sweeps_then_updates``),
+       ``target4_rfi`` (false candidates)
+   * - SR2-2, SR3-1
+     - At a weight of 1/1024 the update rounded to zero unless the estimate
+       was off by 8 boxcar units, up to 25% of the width-1 deviation.
+     - high
+     - Mean and deviation keep ten more fraction bits.
+     - ``model`` (``test_settled_deviation_follows_a_small_step``), ``snr``
+       (unit)
+   * - SR2-3
+     - A count of censored values in 6 bits wrapped at 64 and set the
+       deviation to zero in a flood.
+     - medium
+     - A multiplexer per value in front of the sum, no count.
+     - ``snr`` (unit), ``top_bright_flood``
+   * - SR2-4, SR3-5
+     - A deviation of zero, formed from two sweeps of fills, never recovered.
+     - medium
+     - A group whose deviation is under the floor restarts.
+     - ``model`` (``test_zero_deviation_recovers``,
+       ``test_deviation_under_floor_restarts_the_group``)
+   * - SR2-5
+     - With every value censored after a level step beyond two deviations,
+       the mean does not move.
+     - low
+     - None in the hardware. The search plan guidance tells the host to
+       apply the plan again after a known gain change, which restarts the
+       statistics.
+     - not covered by a test
+   * - SR2-6, SR3-3
+     - A gain step of two on every channel gave 16 to 23 false candidates
+       with the longer baseline of the search plan.
+     - high
+     - None in the hardware. The guidance gives the figure and the plan
+       apply that avoids it.
+     - listed as a known weakness
+   * - SR2-7, SR3-4
+     - With zero-DM off, broadband impulses between about 1.5 sigma per
+       channel and the impulse threshold pass as candidates at the lowest
+       trials.
+     - medium
+     - None in the hardware. The guidance states the trade against the
+       lowest trials, and the figure (97 false candidates with such impulses
+       added) is listed as a known weakness.
+     - listed as a known weakness
+   * - SR3-2
+     - Two half-noise sweeps after a restart left the deviation at 0.55
+       sigma, and a hold from the second update kept it near 0.59 for 3,000
+       sweeps.
+     - high
+     - No hold before the eighth update (0.992 of the true deviation after
+       3,000 sweeps in the same case) and at most three holds in a row.
+     - ``model`` (``test_no_hold_before_the_eighth_update``)
+   * - SR3-6
+     - Uncensored first updates used the censored calibration, 10% high.
+     - low
+     - The first two updates use the uncensored constant.
+     - ``model`` (``test_young_groups_are_not_censored``)
+   * - SR3-7
+     - A test that expected the age to survive an ``SNR_RATE`` change could
+       not pass, because a plan apply restarts the statistics.
+     - low
+     - Tests check the restart instead.
+     - ``model`` (``test_new_epoch_restarts_statistics_whatever_the_rate``)

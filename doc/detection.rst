@@ -4,8 +4,8 @@ Boxcar and S/N
 Detection takes the dedispersed samples of every trial DM, forms boxcar sums
 at five widths and scores each sum in standard deviations of the noise. Two
 units do the work. ``igz_box`` keeps a short history per DM and forms the
-sums, and ``igz_snr`` keeps the noise estimate per width and DM group,
-applies the threshold, picks the best width and sends hits to the clusterer.
+sums, and ``igz_snr`` keeps a noise estimate per DM group, applies the
+threshold, picks the best width and sends hits to the clusterer.
 Both take one beat per trial DM, at most one every 16 cycles, and neither
 can stall.
 
@@ -51,67 +51,127 @@ markers and the batch tags passed through unchanged.
 Noise statistics
 ----------------
 
-The noise estimate is kept per width code ``w`` and per group of 16 DMs,
-``g = dm >> 4``. Each entry is one row of the stats RAM, at address
-``{w, g}`` (width code in the upper three bits), and holds:
+The noise estimate is kept per group of 16 DMs, ``g = dm >> 4``, and only
+for width 1. The four wider boxcars of a group are scored against values
+derived from it. Dedispersed noise is white in time, so a boxcar of ``2^c``
+samples has ``2^c`` times the mean and ``sqrt(2^c)`` times the deviation of
+a single sample. Deriving the wide widths gives each of them the 64 values
+per update of width 1, where a width-16 estimate of its own saw about four
+independent values, and a long faint pulse track that adds variance as
+``w^2`` at width ``w`` reaches the estimate only through width 1.
+
+Each group has one entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - format
+     - meaning
+   * - ``Mx``
+     - signed 28 bits, Q.16
+     - running mean of the width-1 boxcar
+   * - ``Dx``
+     - unsigned 32 bits, Q.16
+     - running deviation of the width-1 boxcar, calibrated to Gaussian sigma
+   * - ``A``
+     - unsigned 11 bits
+     - updates since the last statistics restart, saturating at ``2^SNR_RATE``
+   * - ``H``
+     - unsigned 2 bits
+     - held updates in a row
+
+Q.16 is Q.6 with ten more fraction bits. ``Mx`` and ``Dx`` keep them because
+the running average moves by ``(new - old) >> SNR_RATE``. At ``SNR_RATE`` 10
+a Q.6 register ignores any difference under 512 units, which is 0.7 sigma of
+width-1 noise on the test build, and a settled deviation would then never
+follow a 15% change in the noise. ``Dx`` never exceeds ``(2^22 - 1) << 10``.
+``A`` and ``H`` are kept in flops. Reset sets every ``A`` and ``H`` to 0, and
+so do the two statistics restarts described under blanking.
+
+The stats RAM keeps, at address ``{c, g}`` (width code in the upper three
+bits), the values in force at width code ``c`` (defined below) and, in the
+row of code 0, the low bits of the entry:
 
 .. list-table::
    :header-rows: 1
 
    * - field
      - bits
-     - format
-     - meaning
+     - contents
    * - ``mean``
      - 21:0
-     - signed 22 bits, Q.6
-     - running mean of the boxcar
+     - ``ref[c]`` before the age rule, ``m << c``
    * - ``dev``
      - 43:22
-     - unsigned 22 bits, Q.6
-     - running deviation, calibrated to Gaussian sigma
+     - ``dev[c]``
    * - ``thr_sigma``
      - 66:44
-     - unsigned 23 bits, Q.6
-     - threshold times deviation
+     - ``thr_sigma[c]``
    * - ``recip``
      - 82:67
-     - unsigned 16 bits
-     - mantissa of the reciprocal deviation
+     - ``recip[c]``
    * - ``shift``
      - 87:83
-     - unsigned 5 bits
-     - exponent of the reciprocal deviation
+     - ``shift[c]``
+   * - ``mean_low``
+     - 97:88
+     - ``Mx[9:0]`` in the row of code 0, zero otherwise
+   * - ``dev_low``
+     - 107:98
+     - ``Dx[9:0]`` in the row of code 0, zero otherwise
 
-The row is 88 bits wide and the RAM holds ``8 * NDM_MAX / 16`` rows, so
-width codes 5 to 7 leave their rows unused.
+``Mx`` is rebuilt as ``((m - Mx[9]) << 10) + Mx[9:0]`` and ``Dx`` likewise,
+because ``m`` is ``Mx >> 10`` rounded up exactly when bit 9 is set.
 
-Beside the RAM, each group has an age in flops, the number of updates its
-entries have had since the statistics were last restarted, saturating at 64.
-All five widths of a group share the age. Reset sets every age to 0, and so
-do the two statistics restarts described under blanking.
-
-The reference used for a group's values is
+Everything outside the update uses the entry rounded to Q.6, and from it the
+values in force at width code ``c`` (0 to 4):
 
 .. code-block:: text
 
-   ref = 0        if age == 0
-   ref = mean     otherwise
+   m            = (Mx + 2^9) >> 10                    (Q.6, signed)
+   d            = (Dx + 2^9) >> 10                    (Q.6, at most 2^22 - 1)
+
+   ref[c]       = 0                                   if A == 0
+   ref[c]       = m << c                              otherwise
+   dev[c]       = min(2^22 - 1, (d * ROOT[c] + 2^13) >> 14)
+   thr_sigma[c] = min(2^23 - 1, (SNR_THR * dev[c] + 128) >> 8)
+
+   ROOT = 16384, 23170, 32768, 46341, 65536           (sqrt(2^c), unsigned 2.14)
+
+``SNR_THR`` is unsigned 8.8. Codes 0, 2 and 4 give ``d``, ``2d`` and ``4d``
+exactly. The reciprocal of ``dev[c]`` is formed as
+
+.. code-block:: text
+
+   if dev[c] == 0:
+      shift[c] = 0
+      recip[c] = 65535
+   else:
+      shift[c] = position of the leading one of dev[c]   (0..21)
+      norm     = dev[c] << (21 - shift[c])                 (2^21 <= norm < 2^22)
+      recip[c] = min(65535, floor(2^37 / norm))
+
+The reciprocal is the truncated quotient of a restoring division. Its 17th
+bit is only set when ``norm`` is exactly 2^21, and the value is then
+clamped. It keeps at least 15 significant bits, so ``snr`` below is
+``diff / dev[c]`` in 8.8 up to the final rounding and a relative error below
+2^-15.
 
 Per-value arithmetic
 --------------------
 
-For each boxcar ``B = B[k][w]`` of a DM in group ``g``, with the entry
-``{w, g}`` as read at the start of the group:
+For each boxcar ``B = B[k][c]`` of a DM in group ``g``, with the values in
+force at the start of the group:
 
 .. code-block:: text
 
-   diff = B * 64 - ref                                  (Q.6, signed)
-   hit  = age >= 2
-          and dev >= SNR_FLOOR * 64
-          and diff > thr_sigma
+   diff = B * 64 - ref[c]                               (Q.6, signed)
+   hit  = A >= 2
+          and dev[c] >= SNR_FLOOR * 64
+          and diff > thr_sigma[c]
           and the batch is not blanked
-   snr  = min(65535, (diff * recip + 2^(7 + shift)) >> (8 + shift))
+   snr  = min(65535, (diff * recip[c] + 2^(7 + shift[c])) >> (8 + shift[c]))
 
 ``snr`` is unsigned 8.8 and is only formed for ``diff > 0``. It rounds half
 up and saturates at 255.996.
@@ -123,94 +183,84 @@ no hit at any width gives no hit.
 Group update
 ------------
 
-Every group is updated once per sweep, when its 16th DM has been scored, from
-the 64 values it saw (16 DMs by 4 lanes) at each width. Once the entry has a
-deviation, the values go in clipped to three deviations either side of the
-mean, so a pulse that covers a whole group raises its deviation by under 5%
-per update at the settled weight, and a pulse never feeds its own
-threshold. Clipping at the threshold instead (eight deviations) let wide
-pulses raise the deviation by up to half over the batches before their peak.
+Every group is updated once per sweep, when its 16th DM has been scored,
+from its 64 width-1 values ``v[i]``, the ``diff`` of code 0 of its 16 DMs
+and 4 lanes. First the group values are formed:
 
 .. code-block:: text
 
-   lim  = min(2^23 - 1, 3 * dev)
-   c    = max(-lim, min(diff, lim))  if age >= 2
-   c    = diff                       otherwise
-   S    = sum of c over the 64 values            (signed)
-   A    = sum of |c| over the 64 values          (unsigned)
+   restart = A >= 2 and d < SNR_FLOOR * 64
+   ready   = A >= 2 and not restart
 
-   gmean = ref + ((S + 32) >> 6)                 (Q.6)
-   gmad  = (A + 32) >> 6                         (Q.6)
-   gdev  = min(2^22 - 1, (gmad * 20534 + 2^13) >> 14)
+   ready:
+      out[i] = |v[i]| > 2 d
+      K      = (d * 13073 + 2^13) >> 14
+      S      = sum of (out[i] ? 0 : v[i])              (signed)
+      T      = sum of (out[i] ? K : |v[i]|)            (unsigned)
+      CAL    = 22561
+   not ready:
+      S      = sum of v[i]
+      T      = sum of |v[i]|
+      CAL    = 20534
 
-The constant 20534 is ``sqrt(pi / 2)`` in unsigned 2.14. For Gaussian noise
-the mean absolute deviation about the mean is ``sigma * sqrt(2 / pi)``, so
-``gdev`` estimates sigma directly and S/N comes out in true standard
-deviations. The values of one group are strongly correlated across
-neighbouring DMs, which widens the spread of one group's estimate but does
-not bias it.
+   gmean = (ref[0] << 10) + (S << 4)                    (Q.16, exact)
+   gdev  = min((2^22 - 1) << 10, (T * CAL + 2^9) >> 10) (Q.16)
 
-The new entry depends on the age before the update:
+A value more than two deviations from the mean is censored. It is left out
+of the mean and counts in the deviation as ``K``, the mean magnitude of
+unit Gaussian noise (``sqrt(2 / pi)`` in unsigned 2.14), so a pulse weighs
+on the estimate like an average noise value. For Gaussian noise this
+censored mean magnitude is 0.72620 sigma, and ``CAL`` = 22561 is
+``2^14 / 0.72620`` rounded. Updates without censoring use ``sqrt(pi / 2)``
+(20534), which turns the plain mean magnitude into sigma.
 
-.. code-block:: text
-
-   age 0 or 1:
-      mean' = gmean
-      dev'  = gdev
-   age 2 or more, and 1 <= over <= 32:
-      mean' = mean
-      dev'  = dev
-   age 2 or more otherwise:
-      r     = min(6, floor(log2(age)))
-      mean' = mean + ((gmean - mean + 2^(r-1)) >> r)
-      dev'  = dev  + ((gdev  - dev  + 2^(r-1)) >> r)
-
-   age' = min(64, age + 1)
-
-where ``over`` is the number of the group's 64 values at that width with
-``diff > thr_sigma`` (the hit comparison alone, whatever the floor and the
-blanking). A group that holds a pulse therefore leaves its entry unchanged
-at that width, so the pulse cannot raise the deviation it is scored
-against. When more than half of the values pass, the level itself has moved
-(RFI or a gain step), and the update goes ahead so the estimate can follow.
-The age advances in every case. Every entry field, ``thr_sigma``, ``recip``
-and ``shift`` included, is written back with the values it held when the
-update is skipped.
-
-The first group after a statistics restart sets the mean, the second sets
-the deviation about that mean, and the weight then falls with the age
-(1/2 at ages 2 and 3, 1/4 at 4 to 7, and so on) until it settles at 1/64
-from age 64. Over the first updates this is close to a plain average, so
-the estimate is good after a few batches, while the small final weight keeps
-a pulse from raising the deviation by more than a few percent. ``mean'`` and
-``dev'`` always lie between the old value and the group value, so they
-keep their formats.
-
-From ``dev'`` the unit forms the threshold and the reciprocal:
+The group then keeps or updates its entry:
 
 .. code-block:: text
 
-   thr_sigma' = min(2^23 - 1, (SNR_THR * dev' + 128) >> 8)
+   far  = number of i with v[i] > min(2^23 - 1, 3 d)
+   hold = ready and A == 2^SNR_RATE and 1 <= far <= 32 and H != 3
 
-   if dev' == 0:
-      shift' = 0
-      recip' = 65535
-   else:
-      shift' = position of the leading one of dev'   (0..21)
-      norm   = dev' << (21 - shift')                  (2^21 <= norm < 2^22)
-      recip' = min(65535, floor(2^37 / norm))
+   not ready:   Mx' = gmean
+                Dx' = gdev
+   hold:        Mx' = Mx
+                Dx' = Dx
+   otherwise:   r   = min(SNR_RATE, floor(log2(A)))
+                Mx' = Mx + ((gmean - Mx + 2^(r-1)) >> r)
+                Dx' = Dx + ((gdev  - Dx + 2^(r-1)) >> r)
 
-``SNR_THR`` is unsigned 8.8. The reciprocal is the truncated quotient of a
-restoring division. Its 17th bit is only set when ``norm`` is exactly 2^21,
-and the value is then clamped. The reciprocal keeps at least 15
-significant bits, so ``snr`` is ``diff / dev`` in 8.8 up to the final
-rounding and a relative error below 2^-15.
+   H' = hold ? H + 1 : 0
+   A' = restart ? 1 : min(2^SNR_RATE, A + 1)
 
-Each width has its own divider and threshold multiplier, so the five entries
-of a group are computed together and written back within 40 cycles of the
-group's last beat. ``o_ready`` is low from the cycle after the first beat of a
-sweep until the five entries of the sweep's last group are written, in reset
-and in the first cycle after it.
+A settled group in which one to 32 values lie more than three deviations
+above the mean holds a pulse, and its entry is left alone. Only values
+above count, because a pulse is positive. When more than half of the
+values pass, the level itself has moved (RFI or a gain step) and the update
+goes ahead. Two limits keep a group from freezing on a low estimate, which
+would then pass noise at every width:
+
+* no group holds before its eighth update (``A`` below 8), because an
+  estimate formed from a few sweeps can be far too low;
+* after three held updates in a row the fourth goes ahead, so a persistent
+  source in one trial slows the update to a quarter but cannot stop it.
+
+A group whose rounded deviation is below the floor starts over. Its next
+update acts as the first after a restart and ``A`` becomes 1. This recovers
+a group whose first two updates saw only fills. Its deviation would
+otherwise stay at zero, because every nonzero value is censored and counts
+as ``K`` = 0.
+
+The first update after a statistics restart sets the mean, the second sets
+the deviation about that mean, and the weight then falls with the age (1/2
+at ages 2 and 3, 1/4 at 4 to 7, and so on) until it settles at
+``2^-SNR_RATE``. The age advances in every case, held updates included.
+``Mx'`` and ``Dx'`` always lie between the old value and the group value,
+so they keep their formats.
+
+The values in force at the five widths are formed from the new entry, and
+written back with it within 40 cycles of the group's last beat. ``o_ready``
+is low from the cycle after the first beat of a sweep until the entry of the
+sweep's last group is written, in reset and in the first cycle after it.
 
 Order of groups
 ---------------
@@ -226,13 +276,14 @@ write-back is pending.
 Blanking
 --------
 
-The unit keeps the plan fields ``SNR_THR``, ``SNR_WARM``, ``SNR_FLOOR`` and
-``max_delay``, copied from ``i_plan`` at the first beat of a new epoch. The
-first beat after reset counts as a new epoch whatever its epoch bit.
+The unit keeps the plan fields ``SNR_THR``, ``SNR_WARM``, ``SNR_FLOOR``,
+``SNR_RATE`` and ``max_delay``, copied from ``i_plan`` at the first beat of a
+new epoch. The first beat after reset counts as a new epoch whatever its
+epoch bit.
 
 The search of a batch is decided at the first beat of its sweep. A
-statistics restart sets the age of every group to 0. With ``t`` the batch
-time (lane 0) and differences taken modulo 2^32:
+statistics restart sets ``A`` and ``H`` of every group to 0. With ``t`` the
+batch time (lane 0) and differences taken modulo 2^32:
 
 .. code-block:: text
 
@@ -302,8 +353,9 @@ per cycle, then the closing batch event if it is the last. A DM therefore
 has at most six outputs and they end before those of the next DM begin.
 
 Both units take a beat in the first cycle after reset. Reset drops every beat
-in flight and its outputs, sets every group age to 0, the phase to ``STALE``,
-``o_blank`` high and ``o_ready`` low, and leaves the RAM contents alone. The
+in flight and its outputs, sets ``A`` and ``H`` of every group to 0, the phase
+to ``STALE``, ``o_blank`` high and ``o_ready`` low, and leaves the RAM contents
+alone. The
 first sweep start after reset is taken as a new epoch. ``o_ready`` rises in
 the second cycle after reset, and the box adds four cycles, so a sweep may
 start in the first cycle after reset.

@@ -595,8 +595,9 @@ neither applies nor clears. While ``BUSY``, every write to the plan,
    * - 0x060
      - ``PLAN_SNR``
      - RW plan
-     - 0x0004_0800
-     - [15:0] ``SNR_THR`` (unsigned 8.8), [23:16] ``SNR_WARM`` (batches)
+     - 0x0604_0800
+     - [15:0] ``SNR_THR`` (unsigned 8.8), [23:16] ``SNR_WARM`` (batches),
+       [27:24] ``SNR_RATE`` (6..10)
    * - 0x064
      - ``PLAN_SNR_FLOOR``
      - RW plan
@@ -848,6 +849,9 @@ first failing cause in this order, if:
    * - ``WINDOW``
      - 6
      - ``SPAN_MAX`` of zero, ``SPAN_MAX`` below ``W``, or ``STORM_BATCHES`` of zero
+   * - ``RATE``
+     - 7
+     - ``SNR_RATE`` outside 6..10
    * - ``DELAY``
      - 1
      - largest delay + 8 > 2,048
@@ -884,6 +888,84 @@ clusterer for the batches whose times fall within the largest delay plus 16
 samples of the switch, nor for ``SNR_WARM`` batches after that. ``STATUS.BLANK``
 is high meanwhile and ``SNR_BLANKED`` counts them. ``STATUS.BLANK`` is low
 while no plan is active.
+
+Search plan
+~~~~~~~~~~~
+
+We recommend the plan below for a search at threshold 8. The S/N and RFI
+targets are measured with it (``SNR_WARM`` aside, which the S/N target sets
+to 8 so that its first pulses are searched). ``SK_LO`` and ``SK_HI`` depend
+on the power statistics of the site and are computed by the host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+     - reason
+   * - ``NORM_SHIFT``
+     - 10
+     - The baseline of 1,024 samples is 64 times the widest boxcar, so the
+       running mean takes in under 1% of a width-16 pulse. It also sets how
+       fast normalization follows a gain change (see below).
+   * - ``NORM_GAIN``
+     - 2.0 (0x2000)
+     - Samples clip at +3.5 sigma, so a narrow bright pulse loses little to
+       clipping. At 3.0 the clip sits at 2.3 sigma and width-1 pulses lose
+       5 to 6%.
+   * - ``SNR_THR``
+     - 8.0 (0x0800)
+     - The detection threshold in true standard deviations.
+   * - ``SNR_RATE``
+     - 10
+     - A settled weight of 2^-10 averages the width-1 estimate over about
+       1,000 sweeps of 64 values. In pure noise its deviation then lies
+       within 2% of the truth in 80% of groups.
+   * - ``SNR_WARM``
+     - 96
+     - The estimate has 96 updates before the first hit is sent.
+   * - ``SK_LOG2M``
+     - 8
+     - The longest block gives the SK statistic its smallest spread, so the
+       bounds can be tightest.
+   * - ``SK_LO``, ``SK_HI``
+     - 6 sigma
+     - Bounds at six standard deviations of the SK statistic about its
+       noise value flag the CW channels of the RFI target in every block and
+       no channel of plain noise.
+   * - ``ZERODM_EN``
+     - 0
+     - Zero-DM subtraction removes 55 to 100% of a pulse at trials 0 to 3
+       (*RFI excision*, section *Cost of zero-DM subtraction at low DM*),
+       and those trials become blind. CW is left to SK and impulses to
+       blanking.
+   * - ``IMPULSE_EN``, ``IMPULSE_THRESH``
+     - 1, 5.0 (0x50)
+     - At gain 2.0 the threshold is 2.5 sigma per channel. A 5-sigma impulse
+       clips every channel to 7 and is blanked. On the test build a pulse
+       of S/N 15 reaches the threshold only at trial 0 and width 1 or 2.
+
+A ``PLAN_SNR`` write that leaves bits 27:24 at zero makes the next APPLY
+fail with ``RATE``. ``SNR_RATE`` 6 gives a settled weight of 1/64.
+
+Known weaknesses of this plan, measured on the test build with the model:
+
+* With zero-DM off, a broadband impulse between about 1.5 sigma per channel
+  and the impulse threshold reaches the lowest trial as a width-1
+  candidate. Adding impulses of 1.5, 2.0 and 2.5 sigma every 1,000 spectra
+  each to the RFI sky gave 97 false candidates over 50,000 spectra, all at
+  trial 0. A site with such RFI should set ``ZERODM_EN`` and accept the
+  loss at trials 0 to 3.
+* A gain step of two in every channel gives false candidates, mostly at
+  width 16, while normalization and the noise estimate follow it. Over
+  three seeds we counted 16 to 23 within 2,400 spectra of the step at
+  ``NORM_SHIFT`` 10, and 4 to 7 within 700 spectra at ``NORM_SHIFT`` 8,
+  against a limit of 2 per 50,000 spectra.
+* The wide widths are derived from width 1 on the assumption that the
+  dedispersed noise is white. A periodic carrier that SK does not flag makes
+  the derived deviations wrong. With SK off and a 3-sigma carrier of period
+  16 left in 8 of 32 channels, the width-4 and width-8 deviations were 11%
+  low, although no false candidate appeared over 50,000 spectra.
 
 Latency
 ~~~~~~~

@@ -19,7 +19,9 @@ rtl/igz_dly.sv
 rtl/igz_sum.sv
 rtl/igz_box.sv
 rtl/igz_snr_lane.sv
+rtl/igz_snr_scale.sv
 rtl/igz_snr_upd.sv
+rtl/igz_snr_out.sv
 rtl/igz_snr.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv

@@ -98,6 +98,7 @@ package igz_pkg;
     logic [15:0]        snr_thr;         // unsigned 8.8 sigma
     logic [7:0]         snr_warm;        // batches
     logic [15:0]        snr_floor;       // deviation floor, boxcar units
+    logic [3:0]         snr_rate;        // noise estimate weight settles at 2^-snr_rate, 6..10
     logic [7:0]         clus_w;          // samples
     logic [DM_W-1:0]    clus_dmwin;      // DM steps
     logic [15:0]        span_max;        // samples
@@ -294,7 +295,8 @@ package igz_pkg;
     CAUSE_NDM    = 4'd3,  // NDM not a multiple of 16 in 16..NDM_MAX
     CAUSE_SK     = 4'd4,  // SK block outside 16..256 or SK_LO > SK_HI
     CAUSE_NORM   = 4'd5,  // NORM_SHIFT outside 1..12
-    CAUSE_WINDOW = 4'd6   // W, DMWIN, SPAN_MAX or storm limits out of range
+    CAUSE_WINDOW = 4'd6,  // W, DMWIN, SPAN_MAX or storm limits out of range
+    CAUSE_RATE   = 4'd7   // SNR_RATE outside 6..10
   } cause_e;
 
   // Interrupt sources

@@ -168,6 +168,8 @@ module igz_regs_plan
     end else if ((i_plan.span_max == '0) || (i_plan.span_max < 16'(i_plan.clus_w)) ||
                  (i_plan.storm_batches == '0)) begin
       o_cause = CAUSE_WINDOW;
+    end else if ((i_plan.snr_rate < 4'd6) || (i_plan.snr_rate > 4'd10)) begin
+      o_cause = CAUSE_RATE;
     end else if (delay_r > DELAY_FULL_W'(DELAY_LIMIT)) begin
       o_cause = CAUSE_DELAY;
     end

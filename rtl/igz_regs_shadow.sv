@@ -43,6 +43,7 @@ module igz_regs_shadow
       snr_thr: 16'h0800,
       snr_warm: 8'd4,
       snr_floor: 16'd1,
+      snr_rate: 4'd6,
       clus_w: 8'd8,
       clus_dmwin: DM_W'(4),
       span_max: 16'd256,
@@ -78,7 +79,7 @@ module igz_regs_shadow
       REG_PLAN_RFI: begin
         plan_word = {16'h0, plan.impulse_thresh, 6'h00, plan.impulse_en, plan.zerodm_en};
       end
-      REG_PLAN_SNR: plan_word = {8'h00, plan.snr_warm, plan.snr_thr};
+      REG_PLAN_SNR: plan_word = {4'h0, plan.snr_rate, plan.snr_warm, plan.snr_thr};
       REG_PLAN_SNR_FLOOR: plan_word = {16'h0, plan.snr_floor};
       REG_PLAN_CLUS: plan_word = {6'h00, plan.clus_dmwin, 8'h00, plan.clus_w};
       REG_PLAN_SPAN: plan_word = {16'h0, plan.span_max};
@@ -118,6 +119,7 @@ module igz_regs_shadow
       REG_PLAN_SNR: begin
         plan_update.snr_thr  = value[15:0];
         plan_update.snr_warm = value[23:16];
+        plan_update.snr_rate = value[27:24];
       end
       REG_PLAN_SNR_FLOOR: plan_update.snr_floor = value[15:0];
       REG_PLAN_CLUS: begin

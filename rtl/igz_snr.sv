@@ -37,7 +37,8 @@ module igz_snr
   localparam int unsigned ABS_W = DIFF_W + 5;
   localparam int unsigned GROUP_VALUES = DM_PER_GROUP * LANES;
   localparam int unsigned OVER_W = $clog2(GROUP_VALUES + 1);
-  localparam int unsigned ROW_W = MEAN_W + DEV_W + THRS_W + RECIP_W + SHIFT_W;
+  localparam int unsigned LOW_W = 10;  // width-1 mean and deviation bits below Q.6
+  localparam int unsigned ROW_W = MEAN_W + DEV_W + THRS_W + RECIP_W + SHIFT_W + 2 * LOW_W;
   localparam int unsigned STAT_ADDR_W = WIDTH_CODE_W + GROUP_W;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned ISSUE_FIRST = 2;  // slot of width 0
@@ -49,7 +50,10 @@ module igz_snr
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [GROUP_W-1:0] group_t;
 
+  // Rows of width codes 1 to 4 leave the two fraction fields at zero
   typedef struct packed {
+    logic [LOW_W-1:0]   dev_low;
+    logic [LOW_W-1:0]   mean_low;
     logic [SHIFT_W-1:0] shift;
     logic [RECIP_W-1:0] recip;
     thrs_t              thr_sigma;
@@ -57,9 +61,10 @@ module igz_snr
     mean_t              mean;
   } entry_t;
 
-  localparam int unsigned AGE_W = 7;  // updates since the statistics restart
-  localparam int unsigned AGE_MAX = 64;
+  localparam int unsigned AGE_W = 11;  // updates since the statistics restart
+  localparam int unsigned RUN_W = 2;  // held updates in a row
   typedef logic [AGE_W-1:0] age_t;
+  typedef logic [RUN_W-1:0] run_t;
 
   typedef enum logic [1:0] {
     PH_STALE = 2'd0,
@@ -132,6 +137,7 @@ module igz_snr
   logic   [SNR_W-1:0] thr_r;
   logic   [      7:0] warm_r;
   logic   [     15:0] floor_r;
+  logic   [      3:0] rate_r;
   logic   [DELAY_W:0] stale_len_r;
   logic               sweep_start;
   logic               new_epoch;
@@ -194,6 +200,7 @@ module igz_snr
       thr_r       <= i_plan.snr_thr;
       warm_r      <= i_plan.snr_warm;
       floor_r     <= i_plan.snr_floor;
+      rate_r      <= i_plan.snr_rate;
       stale_len_r <= (DELAY_W + 1)'(i_plan.max_delay) + (DELAY_W + 1)'(16);
     end
     if (sweep_start && restart) begin
@@ -206,31 +213,40 @@ module igz_snr
   // ==========================================================================
   // GROUP STATES
   // ==========================================================================
-  age_t   group_age_r                                 [NGROUP];
-  age_t   age_cur_r;  // age of the group being scored
-  logic   group_empty;
-  logic   upd_start;
+  age_t group_age_r[NGROUP];
+  run_t group_run_r[NGROUP];
+  age_t age_cur_r;  // state of the group being scored
+  run_t run_cur_r;
+  age_t age_upd;
+  run_t run_upd;
+  logic group_empty;
+  logic upd_start;
   group_t upd_group_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned g = 0; g < NGROUP; g++) begin
         group_age_r[g] <= '0;
+        group_run_r[g] <= '0;
       end
     end else if (sweep_start && stats_clear) begin
       for (int unsigned g = 0; g < NGROUP; g++) begin
         group_age_r[g] <= '0;
+        group_run_r[g] <= '0;
       end
     end else if (upd_start) begin
-      group_age_r[group_r] <= (age_cur_r == age_t'(AGE_MAX)) ? age_cur_r : age_cur_r + 1'b1;
+      group_age_r[group_r] <= age_upd;
+      group_run_r[group_r] <= run_upd;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_cur_r <= '0;
+      run_cur_r <= '0;
     end else if (i_box_valid && group_first) begin
       age_cur_r <= (sweep_start && stats_clear) ? '0 : group_age_r[group_in];
+      run_cur_r <= (sweep_start && stats_clear) ? '0 : group_run_r[group_in];
     end
   end
 
@@ -326,16 +342,20 @@ module igz_snr
   // ==========================================================================
   stage_t                         stage0_nxt;
   stage_t                         stage0_r;
-  logic signed [       BOX_W-1:0] box0_r                                   [LANES];
+  logic signed [       BOX_W-1:0] box0_r                                                  [LANES];
   mean_t                          ref0_r;
   thrs_t                          thr0_r;
-  thrs_t                          lim0_r;  // update clip, three deviations
+  thrs_t                          cut_lim0_r;  // censoring, two width-1 deviations
+  thrs_t                          far_lim0_r;  // hold, three width-1 deviations
   logic        [        THRS_W:0] dev3;
   logic        [     RECIP_W-1:0] recip0_r;
   logic        [     SHIFT_W-1:0] shift0_r;
-  logic                           ready0_r;
+  logic                           cut_en;
+  logic                           cut_en0_r;
   logic                           ok0_r;
-  entry_t                         entry_sel;
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t                         entry_sel;  // the fraction fields go to the update only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [WIDTH_CODE_W-1:0] issue_width;
   logic                           group_ready;
   logic                           issue_valid;
@@ -360,6 +380,10 @@ module igz_snr
   assign group_ready = (age_cur_r >= age_t'(2));
   assign group_empty = (age_cur_r == '0);
 
+  // Only width-1 values feed the update, so the levels come from the width-1 entry
+  assign cut_en = group_ready && (entry_r[0].dev >= {floor_r, STAT_FRAC'(0)});
+  assign dev3 = (THRS_W + 1)'(entry_r[0].dev) + ((THRS_W + 1)'(entry_r[0].dev) << 1);
+
   always_comb begin
     stage0_nxt             = '0;
     stage0_nxt.valid       = issue_valid;
@@ -376,27 +400,52 @@ module igz_snr
     end
   end
 
-  assign dev3 = (THRS_W + 1)'(entry_sel.dev) + ((THRS_W + 1)'(entry_sel.dev) << 1);
-
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < LANES; k++) begin
       box0_r[k] <= box_sel[k];
     end
-    ref0_r   <= group_empty ? '0 : entry_sel.mean;
-    thr0_r   <= entry_sel.thr_sigma;
-    lim0_r   <= dev3[THRS_W] ? '1 : dev3[THRS_W-1:0];
-    recip0_r <= entry_sel.recip;
-    shift0_r <= entry_sel.shift;
-    ready0_r <= group_ready;
-    ok0_r    <= group_ready && !sweep_blank_r && (entry_sel.dev >= {floor_r, STAT_FRAC'(0)});
+    ref0_r     <= group_empty ? '0 : entry_sel.mean;
+    thr0_r     <= entry_sel.thr_sigma;
+    cut_lim0_r <= {entry_r[0].dev, 1'b0};
+    far_lim0_r <= dev3[THRS_W] ? '1 : dev3[THRS_W-1:0];
+    recip0_r   <= entry_sel.recip;
+    shift0_r   <= entry_sel.shift;
+    cut_en0_r  <= cut_en;
+    ok0_r      <= group_ready && !sweep_blank_r && (entry_sel.dev >= {floor_r, STAT_FRAC'(0)});
+  end
+
+  // A censored value adds (13073 * dev + 2^13) >> 14, sqrt(2 / pi) of the width-1
+  // deviation, to the absolute sum. The entry is read 16 beats before the
+  // update needs it, so the product has two free-running stages.
+  localparam int unsigned CUT_PROD_W = DEV_W + 14;
+
+  logic [CUT_PROD_W-1:0] cut_hi_r;
+  logic [CUT_PROD_W-1:0] cut_lo_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CUT_PROD_W-1:0] cut_round;  // under 2^22 because 13073 < 2^14
+  /* verilator lint_on UNUSEDSIGNAL */
+  dev_t                  cut_mag_r;
+
+  always_ff @(posedge i_clk) begin
+    cut_hi_r <= (CUT_PROD_W'(entry_r[0].dev) << 13) + (CUT_PROD_W'(entry_r[0].dev) << 12) +
+                (CUT_PROD_W'(entry_r[0].dev) << 9);
+    cut_lo_r <= (CUT_PROD_W'(entry_r[0].dev) << 8) + (CUT_PROD_W'(entry_r[0].dev) << 4) +
+                CUT_PROD_W'(entry_r[0].dev);
+  end
+
+  assign cut_round = (cut_hi_r + cut_lo_r + CUT_PROD_W'(1 << 13)) >> 14;
+
+  always_ff @(posedge i_clk) begin
+    cut_mag_r <= DEV_W'(cut_round);
   end
 
   // ==========================================================================
   // LANES
   // ==========================================================================
-  diff_t                    clip2     [LANES];
+  diff_t                    keep2     [LANES];
   logic  [      DIFF_W-1:0] mag2      [LANES];
-  logic  [       LANES-1:0] above2;
+  logic  [       LANES-1:0] cut2;
+  logic  [       LANES-1:0] far2;
   logic                     best_valid[LANES];
   logic  [WIDTH_CODE_W-1:0] best_width[LANES];
   logic  [       SNR_W-1:0] best_snr  [LANES];
@@ -415,14 +464,16 @@ module igz_snr
         .i_box       (box0_r[k]),
         .i_ref       (ref0_r),
         .i_thr_sigma (thr0_r),
-        .i_clip_lim  (lim0_r),
+        .i_cut_lim   (cut_lim0_r),
+        .i_far_lim   (far_lim0_r),
         .i_recip     (recip0_r),
         .i_shift     (shift0_r),
-        .i_clip_en   (ready0_r),
+        .i_cut_en    (cut_en0_r),
         .i_hit_en    (ok0_r),
-        .o_clip      (clip2[k]),
+        .o_keep      (keep2[k]),
         .o_mag       (mag2[k]),
-        .o_above     (above2[k]),
+        .o_cut       (cut2[k]),
+        .o_far       (far2[k]),
         .o_best_valid(best_valid[k]),
         .o_best_width(best_width[k]),
         .o_best_snr  (best_snr[k])
@@ -435,18 +486,19 @@ module igz_snr
   stage_t                   stage1_r;
   stage_t                   stage2_r;
   logic                     final3_r;  // last width of a DM
-  logic                     last3_r;  // last width of a group's last DM
+  logic                     last3_r;  // width 1 of a group's last DM is summed
   logic                     final4_r;
   logic                     best_final_r;  // the best of every lane is complete
-  logic signed [ SUM_W-1:0] acc_sum_r                                           [WIDTHS];
-  logic        [ ABS_W-1:0] acc_abs_r                                           [WIDTHS];
-  logic        [OVER_W-1:0] acc_over_r                                          [WIDTHS];
+  logic signed [ SUM_W-1:0] acc_sum_r;
+  logic        [ ABS_W-1:0] acc_abs_r;
+  logic        [OVER_W-1:0] acc_cut_r;
+  logic        [OVER_W-1:0] acc_far_r;
   logic signed [ SUM_W-1:0] lane_sum;
   logic        [ ABS_W-1:0] lane_abs;
-  logic        [OVER_W-1:0] lane_over;
-  logic signed [ SUM_W-1:0] acc_sum_sel;
-  logic        [ ABS_W-1:0] acc_abs_sel;
-  logic        [OVER_W-1:0] acc_over_sel;
+  logic        [OVER_W-1:0] lane_cut;
+  logic        [OVER_W-1:0] lane_far;
+  logic                     acc_take;
+  logic                     acc_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -457,55 +509,53 @@ module igz_snr
       final4_r     <= 1'b0;
       best_final_r <= 1'b0;
     end else begin
-      stage1_r <= stage0_r;
-      stage2_r <= stage1_r;
-      final3_r <= stage2_r.valid && (stage2_r.width == WIDTH_CODE_W'(WIDTH_LAST));
-      last3_r      <= stage2_r.valid && (stage2_r.width == WIDTH_CODE_W'(WIDTH_LAST)) &&
-                      stage2_r.group_last;
-      final4_r <= final3_r;
+      stage1_r     <= stage0_r;
+      stage2_r     <= stage1_r;
+      final3_r     <= stage2_r.valid && (stage2_r.width == WIDTH_CODE_W'(WIDTH_LAST));
+      last3_r      <= acc_take && stage2_r.group_last;
+      final4_r     <= final3_r;
       best_final_r <= final4_r;
     end
   end
 
   always_comb begin
-    lane_sum  = '0;
-    lane_abs  = '0;
-    lane_over = '0;
+    lane_sum = '0;
+    lane_abs = '0;
+    lane_cut = '0;
+    lane_far = '0;
     for (int k = 0; k < LANES; k++) begin
-      lane_sum  = lane_sum + SUM_W'(clip2[k]);
-      lane_abs  = lane_abs + ABS_W'(mag2[k]);
-      lane_over = lane_over + OVER_W'(above2[k]);
+      lane_sum = lane_sum + SUM_W'(keep2[k]);
+      lane_abs = lane_abs + ABS_W'(mag2[k]);
+      lane_cut = lane_cut + OVER_W'(cut2[k]);
+      lane_far = lane_far + OVER_W'(far2[k]);
     end
   end
 
-  always_comb begin
-    acc_sum_sel  = '0;
-    acc_abs_sel  = '0;
-    acc_over_sel = '0;
-    for (int w = 0; w < WIDTHS; w++) begin
-      if (stage2_r.width == WIDTH_CODE_W'(w) && !stage2_r.group_first) begin
-        acc_sum_sel  = acc_sum_r[w];
-        acc_abs_sel  = acc_abs_r[w];
-        acc_over_sel = acc_over_r[w];
-      end
-    end
-  end
+  // Only width-1 values feed the statistics
+  assign acc_take  = stage2_r.valid && (stage2_r.width == '0);
+  assign acc_first = stage2_r.group_first;
 
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < WIDTHS; w++) begin
-      if (stage2_r.valid && stage2_r.width == WIDTH_CODE_W'(w)) begin
-        acc_sum_r[w]  <= acc_sum_sel + lane_sum;
-        acc_abs_r[w]  <= acc_abs_sel + lane_abs;
-        acc_over_r[w] <= acc_over_sel + lane_over;
-      end
+    if (acc_take) begin
+      acc_sum_r <= (acc_first ? '0 : acc_sum_r) + lane_sum;
+      acc_abs_r <= (acc_first ? '0 : acc_abs_r) + lane_abs;
+      acc_cut_r <= (acc_first ? '0 : acc_cut_r) + lane_cut;
+      acc_far_r <= (acc_first ? '0 : acc_far_r) + lane_far;
     end
   end
 
   // ==========================================================================
   // GROUP UPDATE
   // ==========================================================================
-  logic [WIDTHS-1:0] upd_busy;
-  logic [WIDTHS-1:0] upd_done;
+  logic                          stats_busy;
+  logic                          stats_done;
+  logic [WIDTHS-1:0][MEAN_W-1:0] upd_ref;
+  logic [WIDTHS-1:0][ DEV_W-1:0] upd_dev;
+  logic [ LOW_W-1:0]             upd_mean_low;
+  logic [ LOW_W-1:0]             upd_dev_low;
+  logic [WIDTHS-1:0]             scale_busy;
+  logic [WIDTHS-1:0]             upd_done;
+  logic                          upd_busy;
 
   assign upd_start = last3_r;
 
@@ -515,39 +565,69 @@ module igz_snr
     end
   end
 
-  for (genvar w = 0; w < WIDTHS; w++) begin : g_upd
-    igz_snr_upd #(
-        .SUM_W   (SUM_W),
-        .ABS_W   (ABS_W),
-        .MEAN_W  (MEAN_W),
-        .DEV_W   (DEV_W),
-        .THRS_W  (THRS_W),
-        .RECIP_W (RECIP_W),
-        .SHIFT_W (SHIFT_W),
-        .AGE_W   (AGE_W),
-        .OVER_W  (OVER_W),
-        .HELD_MAX(GROUP_VALUES / 2)
-    ) u_upd (
+  igz_snr_upd #(
+      .SUM_W  (SUM_W),
+      .ABS_W  (ABS_W),
+      .MEAN_W (MEAN_W),
+      .DEV_W  (DEV_W),
+      .LOW_W  (LOW_W),
+      .AGE_W  (AGE_W),
+      .RUN_W  (RUN_W),
+      .OVER_W (OVER_W),
+      .FAR_MAX(GROUP_VALUES / 2)
+  ) u_upd (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (upd_start),
+      .i_age     (age_cur_r),
+      .i_run     (run_cur_r),
+      .i_rate    (rate_r),
+      .i_floor   (floor_r),
+      .i_mean    (entry_r[0].mean),
+      .i_mean_low(entry_r[0].mean_low),
+      .i_dev     (entry_r[0].dev),
+      .i_dev_low (entry_r[0].dev_low),
+      .i_cut_mag (cut_mag_r),
+      .i_sum     (acc_sum_r),
+      .i_abs     (acc_abs_r),
+      .i_cut     (acc_cut_r),
+      .i_far     (acc_far_r),
+      .o_age     (age_upd),
+      .o_run     (run_upd),
+      .o_busy    (stats_busy),
+      .o_done    (stats_done),
+      .o_mean_low(upd_mean_low),
+      .o_dev_low (upd_dev_low),
+      .o_ref     (upd_ref),
+      .o_dev     (upd_dev)
+  );
+
+  for (genvar w = 0; w < WIDTHS; w++) begin : g_scale
+    igz_snr_scale #(
+        .DEV_W  (DEV_W),
+        .THRS_W (THRS_W),
+        .RECIP_W(RECIP_W),
+        .SHIFT_W(SHIFT_W)
+    ) u_scale (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_start    (upd_start),
-        .i_age      (age_cur_r),
-        .i_ref      (group_empty ? '0 : entry_r[w].mean),
-        .i_mean     (entry_r[w].mean),
-        .i_dev      (entry_r[w].dev),
-        .i_sum      (acc_sum_r[w]),
-        .i_abs      (acc_abs_r[w]),
+        .i_start    (stats_done),
+        .i_dev      (upd_dev[w]),
         .i_thr      (thr_r),
-        .i_over     (acc_over_r[w]),
-        .o_busy     (upd_busy[w]),
+        .o_busy     (scale_busy[w]),
         .o_done     (upd_done[w]),
-        .o_mean     (wb_entry[w].mean),
-        .o_dev      (wb_entry[w].dev),
         .o_thr_sigma(wb_entry[w].thr_sigma),
         .o_recip    (wb_entry[w].recip),
         .o_shift    (wb_entry[w].shift)
     );
+
+    assign wb_entry[w].mean     = upd_ref[w];
+    assign wb_entry[w].dev      = upd_dev[w];
+    assign wb_entry[w].mean_low = (w == 0) ? upd_mean_low : '0;
+    assign wb_entry[w].dev_low  = (w == 0) ? upd_dev_low : '0;
   end
+
+  assign upd_busy = stats_busy || (scale_busy != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -609,116 +689,36 @@ module igz_snr
   // ==========================================================================
   // OUTPUT ORDER
   // ==========================================================================
-  typedef struct packed {
-    logic                               start_pending;
-    logic                               end_pending;
-    logic [LANES-1:0]                   hit_pending;
-    logic [LANES-1:0][WIDTH_CODE_W-1:0] width;
-    logic [LANES-1:0][SNR_W-1:0]        snr;
-    dm_t                                dm;
-    logic                               blanked;
-    tags_t                              tags;
-  } out_rec_t;
-
-  out_rec_t                      rec_r;
-  out_rec_t                      rec_nxt;
-  logic                          rec_load;
-  logic                          emit_start;
-  logic                          emit_hit;
-  logic                          emit_end;
-  logic      [$clog2(LANES)-1:0] emit_lane;
-  logic                          hit_valid_r;
-  hit_t                          hit_r;
-  logic                          batch_valid_r;
-  batch_ev_t                     batch_r;
-  logic                          ev_blanked_r;
-
-  assign rec_load   = best_final_r;
-  assign emit_start = rec_r.start_pending;
-  assign emit_hit   = !rec_r.start_pending && (rec_r.hit_pending != '0);
-  assign emit_end   = !rec_r.start_pending && (rec_r.hit_pending == '0) && rec_r.end_pending;
+  logic [LANES-1:0]                   best_valid_bits;
+  logic [LANES-1:0][WIDTH_CODE_W-1:0] best_width_bits;
+  logic [LANES-1:0][       SNR_W-1:0] best_snr_bits;
 
   always_comb begin
-    emit_lane = '0;
-    for (int k = LANES - 1; k >= 0; k--) begin
-      if (rec_r.hit_pending[k]) emit_lane = ($clog2(LANES))'(k);
+    for (int k = 0; k < LANES; k++) begin
+      best_valid_bits[k] = best_valid[k];
+      best_width_bits[k] = best_width[k];
+      best_snr_bits[k]   = best_snr[k];
     end
   end
 
-  always_comb begin
-    rec_nxt = rec_r;
-    if (emit_start) begin
-      rec_nxt.start_pending = 1'b0;
-    end else if (emit_hit) begin
-      rec_nxt.hit_pending[emit_lane] = 1'b0;
-    end else if (emit_end) begin
-      rec_nxt.end_pending = 1'b0;
-    end
-    if (rec_load) begin
-      rec_nxt.start_pending = beat_r.first_dm;
-      rec_nxt.end_pending   = beat_r.last_dm;
-      for (int k = 0; k < LANES; k++) begin
-        rec_nxt.hit_pending[k] = best_valid[k];
-        rec_nxt.width[k]       = best_width[k];
-        rec_nxt.snr[k]         = best_snr[k];
-      end
-      rec_nxt.dm      = beat_r.dm;
-      rec_nxt.blanked = sweep_blank_r;
-      rec_nxt.tags    = beat_r.tags;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_r.start_pending <= 1'b0;
-      rec_r.end_pending   <= 1'b0;
-      rec_r.hit_pending   <= '0;
-    end else begin
-      rec_r.start_pending <= rec_nxt.start_pending;
-      rec_r.end_pending   <= rec_nxt.end_pending;
-      rec_r.hit_pending   <= rec_nxt.hit_pending;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rec_r.width   <= rec_nxt.width;
-    rec_r.snr     <= rec_nxt.snr;
-    rec_r.dm      <= rec_nxt.dm;
-    rec_r.blanked <= rec_nxt.blanked;
-    rec_r.tags    <= rec_nxt.tags;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hit_valid_r   <= 1'b0;
-      batch_valid_r <= 1'b0;
-      ev_blanked_r  <= 1'b0;
-    end else begin
-      hit_valid_r   <= emit_hit;
-      batch_valid_r <= emit_start || emit_end;
-      ev_blanked_r  <= emit_start && rec_r.blanked;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    hit_r.t         <= rec_r.tags.t + TIME_W'(emit_lane);
-    hit_r.count     <= rec_r.tags.count[emit_lane];
-    hit_r.dm        <= rec_r.dm;
-    hit_r.width     <= rec_r.width[emit_lane];
-    hit_r.snr       <= rec_r.snr[emit_lane];
-    hit_r.fill      <= rec_r.tags.fill[emit_lane];
-    hit_r.epoch     <= rec_r.tags.epoch;
-    batch_r.last    <= !emit_start;
-    batch_r.blanked <= rec_r.blanked;
-    batch_r.tags    <= rec_r.tags;
-  end
-
-  assign o_hit_valid   = hit_valid_r;
-  assign o_hit         = hit_r;
-  assign o_batch_valid = batch_valid_r;
-  assign o_batch       = batch_r;
-  assign o_ev.hit      = hit_valid_r;
-  assign o_ev.blanked  = ev_blanked_r;
+  igz_snr_out u_out (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (best_final_r),
+      .i_first_dm   (beat_r.first_dm),
+      .i_last_dm    (beat_r.last_dm),
+      .i_dm         (beat_r.dm),
+      .i_tags       (beat_r.tags),
+      .i_blanked    (sweep_blank_r),
+      .i_best_valid (best_valid_bits),
+      .i_best_width (best_width_bits),
+      .i_best_snr   (best_snr_bits),
+      .o_hit_valid  (o_hit_valid),
+      .o_hit        (o_hit),
+      .o_batch_valid(o_batch_valid),
+      .o_batch      (o_batch),
+      .o_ev         (o_ev)
+  );
 
   // ==========================================================================
   // ASSERTIONS
@@ -735,7 +735,7 @@ module igz_snr
   a_no_read_before_writeback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_box_valid && group_first) |->
-      !(((wb_pending_r != '0) || (upd_busy != '0) || (upd_done != '0)) && (group_in == upd_group_r)))
+      !(((wb_pending_r != '0) || upd_busy || (upd_done != '0)) && (group_in == upd_group_r)))
   else $error("igz_snr: group %0d read before its write-back", group_in);
 
   a_group_end :
@@ -757,21 +757,13 @@ module igz_snr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_close |-> ##[1:41] o_ready)
   else $error("igz_snr: ready not back within 41 cycles of a sweep's last beat");
 
-  a_record_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_load |-> (!rec_r.start_pending && !rec_r.end_pending && (rec_r.hit_pending == '0)))
-  else $error("igz_snr: output record overrun");
-
   // The five widths of a group finish together, so one group register serves them
-  a_updates_together :
+  a_scales_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upd_done == '0) || (upd_done == '1));
-
-  a_one_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit_valid && o_batch_valid));
 
   a_no_restart_in_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sweep_start && stats_clear) |-> ((upd_busy == '0) && (wb_pending_r == '0)));
+      (sweep_start && stats_clear) |-> (!upd_busy && (wb_pending_r == '0)));
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -1,4 +1,4 @@
-// Threshold, clipped value, S/N product and best width of one lane.
+// Threshold, censored value, S/N product and best width of one lane.
 module igz_snr_lane
   import igz_pkg::*;
 #(
@@ -15,14 +15,16 @@ module igz_snr_lane
     input  logic signed [       BOX_W-1:0] i_box,
     input  logic signed [      MEAN_W-1:0] i_ref,
     input  logic        [      THRS_W-1:0] i_thr_sigma,
-    input  logic        [      THRS_W-1:0] i_clip_lim,    // update clip, both signs
+    input  logic        [      THRS_W-1:0] i_cut_lim,     // censoring level, both signs
+    input  logic        [      THRS_W-1:0] i_far_lim,     // hold level, positive side only
     input  logic        [     RECIP_W-1:0] i_recip,
     input  logic        [     SHIFT_W-1:0] i_shift,
-    input  logic                           i_clip_en,     // entry has had two updates
+    input  logic                           i_cut_en,      // the update censors this group
     input  logic                           i_hit_en,      // entry and batch may give hits
-    output logic signed [      DIFF_W-1:0] o_clip,        // two cycles after i_valid
+    output logic signed [      DIFF_W-1:0] o_keep,        // two cycles after i_valid
     output logic        [      DIFF_W-1:0] o_mag,
-    output logic                           o_above,       // over the threshold, hit or not
+    output logic                           o_cut,
+    output logic                           o_far,
     output logic                           o_best_valid,  // five cycles after i_valid
     output logic        [WIDTH_CODE_W-1:0] o_best_width,
     output logic        [       SNR_W-1:0] o_best_snr
@@ -80,64 +82,59 @@ module igz_snr_lane
   logic                above1_r;
   logic                over1_r;
   logic                under1_r;
-  logic  [ THRS_W-1:0] lim1_r;
+  logic                far1_r;
   logic  [RECIP_W-1:0] recip1_r;
   logic  [SHIFT_W-1:0] shift1_r;
-  logic                clip_en1_r;
+  logic                cut_en1_r;
   logic                hit_en1_r;
 
   assign diff_nxt = DIFF_W'($signed({i_box, STAT_FRAC'(0)})) - DIFF_W'(i_ref);
 
   always_ff @(posedge i_clk) begin
-    diff1_r    <= diff_nxt;
-    above1_r   <= diff_nxt > $signed({1'b0, i_thr_sigma});
-    over1_r    <= diff_nxt > $signed({1'b0, i_clip_lim});
-    under1_r   <= diff_nxt < -$signed({1'b0, i_clip_lim});
-    lim1_r     <= i_clip_lim;
-    recip1_r   <= i_recip;
-    shift1_r   <= i_shift;
-    clip_en1_r <= i_clip_en;
-    hit_en1_r  <= i_hit_en;
+    diff1_r   <= diff_nxt;
+    above1_r  <= diff_nxt > $signed({1'b0, i_thr_sigma});
+    over1_r   <= diff_nxt > $signed({1'b0, i_cut_lim});
+    under1_r  <= diff_nxt < -$signed({1'b0, i_cut_lim});
+    far1_r    <= diff_nxt > $signed({1'b0, i_far_lim});
+    recip1_r  <= i_recip;
+    shift1_r  <= i_shift;
+    cut_en1_r <= i_cut_en;
+    hit_en1_r <= i_hit_en;
   end
 
   // ==========================================================================
-  // CLIP AND PARTIAL PRODUCTS (S2)
+  // CENSOR AND PARTIAL PRODUCTS (S2)
   // ==========================================================================
-  diff_t               clip_nxt;
+  logic                cut;
   logic  [ DPOS_W-1:0] dpos;
-  diff_t               clip2_r;
+  diff_t               keep2_r;
   logic  [ DIFF_W-1:0] mag2_r;
+  logic                cut2_r;
+  logic                far2_r;
   logic  [   PP_W-1:0] pp_lo2_r;
   logic  [   PP_W-1:0] pp_hi2_r;
   logic  [SHIFT_W-1:0] shift2_r;
-  logic                above2_r;
   logic                hit2_r;
 
-  // Noise updates see every value clipped to three deviations either side
-  // of the mean, so a pulse moves the deviation by a few percent at most.
-  always_comb begin
-    clip_nxt = diff1_r;
-    if (clip_en1_r && over1_r) begin
-      clip_nxt = $signed({1'b0, lim1_r});
-    end else if (clip_en1_r && under1_r) begin
-      clip_nxt = -$signed({1'b0, lim1_r});
-    end
-  end
+  // A censored value leaves the sums, and the update adds a fixed magnitude for it
+  assign cut  = cut_en1_r && (over1_r || under1_r);
   assign dpos = (diff1_r > 0) ? DPOS_W'(diff1_r) : '0;
 
   always_ff @(posedge i_clk) begin
-    clip2_r  <= clip_nxt;
-    mag2_r   <= (clip_nxt < 0) ? DIFF_W'(-clip_nxt) : DIFF_W'(clip_nxt);
+    keep2_r  <= cut ? '0 : diff1_r;
+    mag2_r   <= cut ? '0 : (diff1_r < 0) ? DIFF_W'(-diff1_r) : DIFF_W'(diff1_r);
+    cut2_r   <= cut;
+    far2_r   <= far1_r;
     pp_lo2_r <= PP_W'(dpos) * PP_W'(recip1_r[HALF_W-1:0]);
     pp_hi2_r <= PP_W'(dpos) * PP_W'(recip1_r[RECIP_W-1:HALF_W]);
     shift2_r <= shift1_r;
-    above2_r <= above1_r;
     hit2_r   <= hit_en1_r && above1_r;
   end
 
-  assign o_clip  = clip2_r;
-  assign o_mag   = mag2_r;
-  assign o_above = above2_r;
+  assign o_keep = keep2_r;
+  assign o_mag  = mag2_r;
+  assign o_cut  = cut2_r;
+  assign o_far  = far2_r;
 
   // ==========================================================================
   // PRODUCT (S3)

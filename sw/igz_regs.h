@@ -70,7 +70,7 @@
 #define IGZ_STATUS_BLANK        (1u << 10)
 
 /* Causes of a refused plan, in STATUS.CAUSE, checked in the order
-   DECIM, NDM, NORM, SK, WINDOW, DELAY */
+   DECIM, NDM, NORM, SK, WINDOW, RATE, DELAY */
 #define IGZ_CAUSE_NONE      0u
 #define IGZ_CAUSE_DELAY     1u
 #define IGZ_CAUSE_DECIM     2u
@@ -78,6 +78,7 @@
 #define IGZ_CAUSE_SK        4u
 #define IGZ_CAUSE_NORM      5u
 #define IGZ_CAUSE_WINDOW    6u
+#define IGZ_CAUSE_RATE      7u
 
 /* INTERRUPTS (IRQ_STATUS is write-one-to-clear, IRQ_ENABLE read-write) */
 #define IGZ_IRQ_PLAN_APPLIED    (1u << 0)
@@ -125,6 +126,8 @@
 #define IGZ_PLAN_SNR_THR_MASK           0x0000FFFFu
 #define IGZ_PLAN_SNR_WARM_SHIFT         16u           /* batches */
 #define IGZ_PLAN_SNR_WARM_MASK          0x00FF0000u
+#define IGZ_PLAN_SNR_RATE_SHIFT         24u           /* weight 2^-rate, 6..10 */
+#define IGZ_PLAN_SNR_RATE_MASK          0x0F000000u
 
 #define IGZ_PLAN_SNR_FLOOR_MASK         0x0000FFFFu
 
@@ -173,7 +176,7 @@
 #define IGZ_RESET_PLAN_SK           0x00000008u
 #define IGZ_RESET_PLAN_SK_BOUNDS    0xFFFF0000u
 #define IGZ_RESET_PLAN_RFI          0x00000000u
-#define IGZ_RESET_PLAN_SNR          0x00040800u
+#define IGZ_RESET_PLAN_SNR          0x06040800u
 #define IGZ_RESET_PLAN_SNR_FLOOR    0x00000001u
 #define IGZ_RESET_PLAN_CLUS         0x00040008u
 #define IGZ_RESET_PLAN_SPAN         0x00000100u

@@ -8,11 +8,18 @@ HISTORY = 15  # dedispersed samples kept per trial
 SNR_MAX = 65535
 DEV_MAX = (1 << 22) - 1
 THR_MAX = (1 << 23) - 1
-MAD_TO_SIGMA = 20534  # sqrt(pi / 2), unsigned 2.14
 TIME_MASK = (1 << 32) - 1
-AGE_MAX = 64
-CLIP_DEVS = 3
-HOLD_MAX = 32  # more passing values than this mean the level moved
+
+# NOISE ESTIMATE
+FRACTION = 10  # bits kept below the Q.6 unit in the running mean and deviation
+ROOT = np.array([16384, 23170, 32768, 46341, 65536], dtype=np.int64)  # sqrt(2^c), unsigned 2.14
+MAD_TO_SIGMA = 20534  # sqrt(pi / 2), unsigned 2.14
+CENSORED_TO_SIGMA = 22561  # 1 / 0.72620, mean magnitude of unit noise censored at 2 sigma
+CENSOR_SUBSTITUTE = 13073  # sqrt(2 / pi), unsigned 2.14
+HOLD_DEVS = 3
+HOLD_MAX = 32  # more values than this above the hold level mean the level moved
+HOLD_MIN_AGE = 8  # a younger estimate may be far too low to hold on
+HOLD_RUN = 3  # held sweeps in a row before an update is forced
 
 STALE = 0
 WARM = 1
@@ -66,6 +73,19 @@ def snr_of(diff, recip, shift):
     return np.minimum(SNR_MAX, value)
 
 
+def rounded(value):
+    """Q.6 value of a statistic kept with FRACTION extra bits, rounded half up."""
+    return (value + (1 << (FRACTION - 1))) >> FRACTION
+
+
+def derived(mean_x, dev_x, age):
+    """Reference and deviation in force per width code, [groups, WIDTHS], from the width-1 entry."""
+    codes = np.arange(WIDTHS)
+    ref = np.where(age[:, None] == 0, 0, rounded(mean_x)[:, None] << codes[None, :])
+    dev = np.minimum(DEV_MAX, (rounded(dev_x)[:, None] * ROOT[None, :] + (1 << 13)) >> 14)
+    return ref, dev
+
+
 class Detector:
     """Box and snr for every trial of a sweep."""
 
@@ -75,12 +95,10 @@ class Detector:
         # RAM contents after reset are arbitrary
         self.history = rng.integers(-2048, 2048, size=(ndm_max, HISTORY), dtype=np.int64)
         groups = ndm_max // DM_PER_GROUP
-        self.mean = rng.integers(-(1 << 21), 1 << 21, size=(groups, WIDTHS), dtype=np.int64)
-        self.dev = rng.integers(0, 1 << 22, size=(groups, WIDTHS), dtype=np.int64)
-        self.thr = np.zeros((groups, WIDTHS), dtype=np.int64)
-        self.recip = np.zeros((groups, WIDTHS), dtype=np.int64)
-        self.shift = np.zeros((groups, WIDTHS), dtype=np.int64)
+        self.mean_x = rng.integers(-(1 << 27), 1 << 27, size=groups, dtype=np.int64)
+        self.dev_x = rng.integers(0, (DEV_MAX << FRACTION) + 1, size=groups, dtype=np.int64)
         self.age = np.zeros(groups, dtype=np.int64)
+        self.held_run = np.zeros(groups, dtype=np.int64)
         self.epoch = None
         self.phase = STALE
         self.t0 = 0
@@ -89,6 +107,11 @@ class Detector:
 
     def _restart_stats(self):
         self.age[:] = 0
+        self.held_run[:] = 0
+
+    def entries(self, groups):
+        """Reference and deviation in force per width code for the first groups."""
+        return derived(self.mean_x[:groups], self.dev_x[:groups], self.age[:groups])
 
     def _blanking(self, batch, plan):
         if self.epoch is None or batch.epoch != self.epoch or plan is not self.plan:
@@ -123,23 +146,19 @@ class Detector:
         box = boxcars(self.history[:ndm], sweep.dd)
         self.history[:ndm] = np.concatenate([self.history[:ndm], sweep.dd], axis=1)[:, LANES:]
 
+        # Score against the entries in force
         groups = ndm // DM_PER_GROUP
         box_g = box.reshape(groups, DM_PER_GROUP, LANES, WIDTHS)
-        age = self.age[:groups]
-        ready = age >= 2
-        ref = np.where(age[:, None] == 0, 0, self.mean[:groups])  # [groups, widths]
-        dev = self.dev[:groups]
-        thr = self.thr[:groups]
+        ready = self.age[:groups] >= 2
+        ref, dev = self.entries(groups)
+        thr = np.minimum(THR_MAX, (plan.snr_thr * dev + 128) >> 8)
+        recip, shift = reciprocal(dev)
         diff = box_g * 64 - ref[:, None, None, :]
 
         passed = (
             ready[:, None, None, None] & (dev >= plan.snr_floor * 64)[:, None, None, :] & (diff > thr[:, None, None, :])
         )
-        snr = snr_of(
-            np.maximum(diff, 0),
-            self.recip[:groups][:, None, None, :],
-            self.shift[:groups][:, None, None, :],
-        )
+        snr = snr_of(np.maximum(diff, 0), recip[:, None, None, :], shift[:, None, None, :])
 
         hits = []
         if not blanked:
@@ -165,40 +184,42 @@ class Detector:
                     )
             self.counters.add("SNR_HITS", len(hits))
 
-        self._update(diff, groups, plan)
+        self._update(diff[..., 0].reshape(groups, DM_PER_GROUP * LANES), groups, plan)
         return hits, blanked
 
-    def _update(self, diff, groups, plan):
+    def _update(self, values, groups, plan):
+        """Update the width-1 entry of every group from its 64 width-1 values [groups, 64]."""
         age = self.age[:groups].copy()
-        ready = age >= 2
-        mean = self.mean[:groups]
-        dev = self.dev[:groups]
+        run = self.held_run[:groups]
+        mean_x = self.mean_x[:groups]
+        dev_x = self.dev_x[:groups]
+        ref = np.where(age == 0, 0, rounded(mean_x))
+        dev = rounded(dev_x)
+        cap = 1 << plan.snr_rate
+        restart = (age >= 2) & (dev < plan.snr_floor * 64)
+        ready = (age >= 2) & ~restart
 
-        # Group values
-        values = diff.transpose(0, 3, 1, 2).reshape(groups, WIDTHS, DM_PER_GROUP * LANES)
-        limit = np.minimum(THR_MAX, CLIP_DEVS * dev)[:, :, None]
-        clipped = np.where(ready[:, None, None], np.clip(values, -limit, limit), values)
-        total = clipped.sum(axis=2)
-        magnitude = np.abs(clipped).sum(axis=2)
-        ref = np.where(age[:, None] == 0, 0, mean)
-        gmean = ref + ((total + 32) >> 6)
-        gmad = (magnitude + 32) >> 6
-        gdev = np.minimum(DEV_MAX, (gmad * MAD_TO_SIGMA + (1 << 13)) >> 14)
+        # Censor far values once the entry has a deviation
+        outlier = ready[:, None] & (np.abs(values) > (dev << 1)[:, None])
+        substitute = (dev * CENSOR_SUBSTITUTE + (1 << 13)) >> 14
+        total = np.where(outlier, 0, values).sum(axis=1)
+        magnitude = np.where(outlier, substitute[:, None], np.abs(values)).sum(axis=1)
+        scale = np.where(ready, CENSORED_TO_SIGMA, MAD_TO_SIGMA)
+        gmean_x = (ref << FRACTION) + (total << (FRACTION - 6))
+        gdev_x = np.minimum(DEV_MAX << FRACTION, (magnitude * scale + (1 << (FRACTION - 1))) >> FRACTION)
 
         # Weight falls with the age
-        rate = sum((age >= (1 << bit)).astype(np.int64) for bit in range(1, 7))[:, None]
+        rate = sum((age >= (1 << bit)).astype(np.int64) for bit in range(1, plan.snr_rate + 1))
         half = np.left_shift(1, np.maximum(rate - 1, 0))
-        new_mean = np.where(ready[:, None], mean + ((gmean - mean + half) >> rate), gmean)
-        new_dev = np.where(ready[:, None], dev + ((gdev - dev + half) >> rate), gdev)
+        new_mean = np.where(ready, mean_x + ((gmean_x - mean_x + half) >> rate), gmean_x)
+        new_dev = np.where(ready, dev_x + ((gdev_x - dev_x + half) >> rate), gdev_x)
 
-        # Hold a width whose group holds a pulse
-        over = (values > self.thr[:groups][:, :, None]).sum(axis=2)
-        held = ready[:, None] & (over >= 1) & (over <= HOLD_MAX)
-        thr = np.minimum(THR_MAX, (plan.snr_thr * new_dev + 128) >> 8)
-        recip, shift = reciprocal(new_dev)
-        self.mean[:groups] = np.where(held, mean, new_mean)
-        self.dev[:groups] = np.where(held, dev, new_dev)
-        self.thr[:groups] = np.where(held, self.thr[:groups], thr)
-        self.recip[:groups] = np.where(held, self.recip[:groups], recip)
-        self.shift[:groups] = np.where(held, self.shift[:groups], shift)
-        self.age[:groups] = np.minimum(AGE_MAX, age + 1)
+        # Hold a settled group that holds a pulse, at most HOLD_RUN sweeps in a row
+        far = (values > np.minimum(THR_MAX, HOLD_DEVS * dev)[:, None]).sum(axis=1)
+        wanted = ready & (age >= HOLD_MIN_AGE) & (far >= 1) & (far <= HOLD_MAX)
+        held = wanted & (run != HOLD_RUN)
+
+        self.mean_x[:groups] = np.where(held, mean_x, new_mean)
+        self.dev_x[:groups] = np.where(held, dev_x, new_dev)
+        self.held_run[:groups] = np.where(held, run + 1, 0)
+        self.age[:groups] = np.where(restart, 1, np.minimum(cap, age + 1))

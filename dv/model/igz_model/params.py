@@ -15,6 +15,8 @@ RELEASE_ENTRIES = 16
 CAND_FIFO_DEPTH = 32
 COUNT_MASK = (1 << 48) - 1
 CNT_MAX = 0xFFFFFFFF
+SNR_RATE_MIN = 6
+SNR_RATE_MAX = 10
 
 BUILDS = {
     "full": (256, 1024),
@@ -68,7 +70,7 @@ PLAN_RESET = {
     REG_PLAN_SK: 0x0000_0008,
     REG_PLAN_SK_BOUNDS: 0xFFFF_0000,
     REG_PLAN_RFI: 0,
-    REG_PLAN_SNR: 0x0004_0800,
+    REG_PLAN_SNR: 0x0604_0800,
     REG_PLAN_SNR_FLOOR: 1,
     REG_PLAN_CLUS: 0x0004_0008,
     REG_PLAN_SPAN: 256,
@@ -83,7 +85,7 @@ PLAN_FIELD_MASK = {
     REG_PLAN_SK: 0x10F,
     REG_PLAN_SK_BOUNDS: 0xFFFF_FFFF,
     REG_PLAN_RFI: 0xFF03,
-    REG_PLAN_SNR: 0x00FF_FFFF,
+    REG_PLAN_SNR: 0x0FFF_FFFF,
     REG_PLAN_SNR_FLOOR: 0xFFFF,
     REG_PLAN_CLUS: 0x03FF_00FF,
     REG_PLAN_SPAN: 0xFFFF,
@@ -98,6 +100,7 @@ CAUSE_NDM = 3
 CAUSE_SK = 4
 CAUSE_NORM = 5
 CAUSE_WINDOW = 6
+CAUSE_RATE = 7
 
 # COUNTERS
 CNT = {
@@ -194,6 +197,7 @@ class Plan:
     impulse_thresh: int
     snr_thr: int
     snr_warm: int
+    snr_rate: int
     snr_floor: int
     clus_w: int
     clus_dmwin: int
@@ -300,6 +304,7 @@ class Registers:
             impulse_thresh=(reg[REG_PLAN_RFI] >> 8) & 0xFF,
             snr_thr=reg[REG_PLAN_SNR] & 0xFFFF,
             snr_warm=(reg[REG_PLAN_SNR] >> 16) & 0xFF,
+            snr_rate=(reg[REG_PLAN_SNR] >> 24) & 0xF,
             snr_floor=reg[REG_PLAN_SNR_FLOOR] & 0xFFFF,
             clus_w=reg[REG_PLAN_CLUS] & 0xFF,
             clus_dmwin=(reg[REG_PLAN_CLUS] >> 16) & 0x3FF,
@@ -325,6 +330,8 @@ class Registers:
             cause = CAUSE_SK
         elif plan.span_max == 0 or plan.span_max < plan.clus_w or plan.storm_batches == 0:
             cause = CAUSE_WINDOW
+        elif not SNR_RATE_MIN <= plan.snr_rate <= SNR_RATE_MAX:
+            cause = CAUSE_RATE
         elif plan.max_delay + DELAY_MARGIN > DEPTH:
             cause = CAUSE_DELAY
         self.status_cause = cause

@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 from igz_model.dedisp import Batch, Sweep
+from igz_model import params as P
 from igz_model.detect import Detector, boxcars, reciprocal, snr_of
 from igz_model.params import Counters
 from igz_model.norm import RSQRT, msb, requantize, round_s
@@ -94,160 +95,268 @@ def test_zero_dm_table_and_mean():
 
 
 # GROUP UPDATE
-class _Plan:
-    snr_thr = 8 << 8
+ROOTS = (16384, 23170, 32768, 46341, 65536)
 
 
-def _reference_update(age, mean, dev, thr, values):
-    """One entry of the group update, scalar, as the notes write it."""
-    ref = 0 if age == 0 else mean
-    lim = min((1 << 23) - 1, 3 * dev)
-    clipped = [max(-lim, min(v, lim)) if age >= 2 else v for v in values]
-    gmean = ref + ((sum(clipped) + 32) >> 6)
-    gmad = (sum(abs(c) for c in clipped) + 32) >> 6
-    gdev = min((1 << 22) - 1, (gmad * 20534 + (1 << 13)) >> 14)
-    over = sum(1 for v in values if v > thr)
-    if age < 2:
-        return gmean, gdev
-    if 1 <= over <= 32:
-        return mean, dev
-    r = min(6, age.bit_length() - 1)
+def _plan(rate=10, floor=1):
+    return SimpleNamespace(snr_thr=8 << 8, snr_rate=rate, snr_floor=floor)
+
+
+def _round(value):
+    return (value + 512) >> 10
+
+
+def _reference_update(age, run, mean_x, dev_x, values, rate=10, floor=1):
+    """One group update, scalar, as the detection note writes it."""
+    m = 0 if age == 0 else _round(mean_x)
+    d = _round(dev_x)
+    restart = age >= 2 and d < floor * 64
+    ready = age >= 2 and not restart
+    if ready:
+        substitute = (d * 13073 + (1 << 13)) >> 14
+        kept = [v for v in values if abs(v) <= 2 * d]
+        total = sum(kept)
+        magnitude = sum(abs(v) for v in kept) + substitute * (len(values) - len(kept))
+        scale = 22561
+    else:
+        total = sum(values)
+        magnitude = sum(abs(v) for v in values)
+        scale = 20534
+    gmean_x = m * 1024 + total * 16
+    gdev_x = min(((1 << 22) - 1) * 1024, (magnitude * scale + 512) >> 10)
+    cap = 1 << rate
+    new_age = 1 if restart else min(cap, age + 1)
+    if not ready:
+        return gmean_x, gdev_x, new_age, 0
+    far = sum(1 for v in values if v > min((1 << 23) - 1, 3 * d))
+    if age >= 8 and 1 <= far <= 32 and run != 3:
+        return mean_x, dev_x, new_age, run + 1
+    r = min(rate, age.bit_length() - 1)
     half = 1 << (r - 1)
-    return mean + ((gmean - mean + half) >> r), dev + ((gdev - dev + half) >> r)
+    return mean_x + ((gmean_x - mean_x + half) >> r), dev_x + ((gdev_x - dev_x + half) >> r), new_age, 0
 
 
-def _detector(groups, age, mean, dev):
+def _detector(groups, age, mean_x, dev_x, run=0):
     det = Detector(groups * 16, Counters())
     det.age[:] = age
-    det.mean[:] = mean
-    det.dev[:] = dev
-    det.thr[:] = np.minimum((1 << 23) - 1, (_Plan.snr_thr * det.dev + 128) >> 8)
-    det.recip[:], det.shift[:] = reciprocal(det.dev)
+    det.mean_x[:] = mean_x
+    det.dev_x[:] = dev_x
+    det.held_run[:] = run
     return det
 
 
-def _group_values(dev, over, level=0):
-    """Noise within one deviation, with the first over values far above threshold."""
-    rng = np.random.default_rng(over)
-    diff = rng.integers(-dev, dev + 1, size=(1, 16, 4, 5)) + level
-    diff.reshape(1, 64, 5)[0, :over, :] = 20 * dev
-    return diff
+def _state(det, group=0):
+    return int(det.mean_x[group]), int(det.dev_x[group]), int(det.age[group]), int(det.held_run[group])
 
 
-def _entry(det, width=0):
-    fields = (det.mean, det.dev, det.thr, det.recip, det.shift)
-    return tuple(int(field[0, width]) for field in fields)
+def _noise(dev, groups=1, seed=0, scale=1.0):
+    """Width-1 values of Gaussian noise of the given Q.6 deviation, [groups, 64]."""
+    rng = np.random.default_rng(seed)
+    return np.round(rng.normal(0.0, dev * scale, size=(groups, 64))).astype(np.int64)
 
 
-def test_group_update_matches_notes_at_every_age():
+def test_group_update_matches_notes():
     rng = np.random.default_rng(5)
-    ages = np.array([0, 1, 2, 3, 4, 7, 8, 15, 16, 31, 32, 63, 64] * 4)
+    ages = np.array([0, 1, 2, 3, 4, 7, 8, 15, 16, 511, 512, 1023, 1024] * 8)
     groups = ages.size
-    mean = rng.integers(-3000, 3000, size=(groups, 5))
-    dev = rng.integers(0, 5000, size=(groups, 5))
-    det = _detector(groups, ages, mean, dev)
-    thr = det.thr.copy()
-    diff = rng.integers(-40000, 40000, size=(groups, 16, 4, 5))
-    det._update(diff, groups, _Plan)
-    held = 0
+    dev_x = rng.integers(0, 5000 << 10, size=groups)
+    dev_x[::7] = rng.integers(0, 64 << 10, size=dev_x[::7].size)  # under the floor of 1
+    mean_x = rng.integers(-(3000 << 10), 3000 << 10, size=groups)
+    run = rng.integers(0, 4, size=groups)
+    det = _detector(groups, ages, mean_x, dev_x, run)
+    values = rng.integers(-12000, 12000, size=(groups, 64))
+    values[:, :4] = np.where(rng.random((groups, 1)) < 0.5, 40000, values[:, :4])
+    det._update(values, groups, _plan())
+    kinds = set()
     for group in range(groups):
-        for width in range(5):
-            values = [int(v) for v in diff[group, :, :, width].reshape(-1)]
-            old = (int(mean[group, width]), int(dev[group, width]))
-            expect = _reference_update(int(ages[group]), *old, int(thr[group, width]), values)
-            assert (det.mean[group, width], det.dev[group, width]) == expect
-            held += ages[group] >= 2 and 1 <= sum(v > thr[group, width] for v in values) <= 32
-    assert 0 < held < groups * 5
-    assert list(det.age) == [min(64, a + 1) for a in ages]
+        args = (int(ages[group]), int(run[group]), int(mean_x[group]), int(dev_x[group]))
+        expect = _reference_update(*args, [int(v) for v in values[group]])
+        assert _state(det, group) == expect
+        kinds.add((expect[0] == mean_x[group], expect[3]))
+    assert (True, 1) in kinds or (True, 2) in kinds or (True, 3) in kinds
 
 
-@pytest.mark.parametrize("age", [2, 3, 64])
-@pytest.mark.parametrize("over", [1, 17, 32])
-def test_group_with_a_pulse_keeps_its_entry(age, over):
-    det = _detector(1, age, 300, 640)
-    det.recip[:] = 12345  # not the reciprocal of dev, so a rewrite would show
-    det.shift[:] = 3
-    before = [_entry(det, width) for width in range(5)]
-    det._update(_group_values(640, over), 1, _Plan)
-    assert [_entry(det, width) for width in range(5)] == before
-    assert det.age[0] == min(64, age + 1)
+def test_widths_derived_from_width_one():
+    mean_x = np.array([-1234567, 9876543, 0])
+    dev_x = np.array([3000 << 10, (3000 << 10) + 511, 1 << 31])
+    det = _detector(3, [5, 5, 0], mean_x, dev_x)
+    ref, dev = det.entries(3)
+    for group in range(3):
+        m = _round(int(mean_x[group]))
+        d = _round(int(dev_x[group]))
+        for code in range(5):
+            assert ref[group, code] == (0 if group == 2 else m << code)
+            assert dev[group, code] == min((1 << 22) - 1, (d * ROOTS[code] + (1 << 13)) >> 14)
+    assert list(dev[0, [0, 2, 4]]) == [3000, 6000, 12000]
+
+
+def test_settled_group_with_a_pulse_holds_three_sweeps_then_updates():
+    det = _detector(1, 1024, 0, 640 << 10)
+    values = _noise(640, seed=1, scale=0.5)
+    values[0, :5] = 4 * 640  # above three deviations, one-sided
+    states = []
+    for _ in range(5):
+        det._update(values, 1, _plan())
+        states.append(_state(det))
+    assert [s[3] for s in states] == [1, 2, 3, 0, 1]
+    assert states[0][:2] == states[2][:2] == (0, 640 << 10)
+    assert states[3][:2] != (0, 640 << 10)
+    assert all(s[2] == 1024 for s in states)
+
+
+def test_low_values_do_not_hold():
+    det = _detector(1, 1024, 0, 640 << 10)
+    values = _noise(640, seed=2, scale=0.5)
+    values[0, :5] = -4 * 640
+    det._update(values, 1, _plan())
+    assert det.held_run[0] == 0 and det.dev_x[0] != 640 << 10
 
 
 @pytest.mark.parametrize("over", [0, 33, 64])
 def test_group_without_a_pulse_or_mostly_over_is_updated(over):
-    det = _detector(1, 64, 0, 640)
-    thr = int(det.thr[0, 0])
-    diff = _group_values(640, over)
-    det._update(diff, 1, _Plan)
-    values = [int(v) for v in diff[0, :, :, 0].reshape(-1)]
-    assert (det.mean[0, 0], det.dev[0, 0]) == _reference_update(64, 0, 640, thr, values)
-    assert det.thr[0, 0] == (_Plan.snr_thr * det.dev[0, 0] + 128) >> 8
-    assert (det.recip[0, 0], det.shift[0, 0]) == tuple(int(x) for x in reciprocal(det.dev[0, 0]))
-    if over:
-        assert det.dev[0, 0] > 640
+    det = _detector(1, 1024, 0, 640 << 10, run=2)
+    values = _noise(640, seed=over, scale=0.5)
+    values[0, :over] = 4 * 640
+    det._update(values, 1, _plan())
+    assert _state(det) == _reference_update(1024, 2, 0, 640 << 10, [int(v) for v in values[0]])
+    assert det.held_run[0] == 0
 
 
-@pytest.mark.parametrize("age", [0, 1])
-@pytest.mark.parametrize("over", [1, 32])
-def test_young_group_is_updated_with_a_pulse(age, over):
-    det = _detector(1, age, 0, 640)
-    thr = int(det.thr[0, 0])
-    diff = _group_values(640, over)
-    det._update(diff, 1, _Plan)
-    values = [int(v) for v in diff[0, :, :, 0].reshape(-1)]
-    assert (det.mean[0, 0], det.dev[0, 0]) == _reference_update(age, 0, 640, thr, values)
-    assert det.dev[0, 0] > 640
+@pytest.mark.parametrize("age", [2, 5, 7])
+def test_no_hold_before_the_eighth_update(age):
+    det = _detector(1, age, 0, 640 << 10)
+    values = _noise(640, seed=3, scale=0.5)
+    values[0, :5] = 4 * 640
+    det._update(values, 1, _plan())
+    assert det.held_run[0] == 0
     assert det.age[0] == age + 1
+    assert _state(det) == _reference_update(age, 0, 0, 640 << 10, [int(v) for v in values[0]])
 
 
-def test_hold_is_decided_per_width():
-    det = _detector(1, 64, 0, 640)
-    diff = _group_values(640, 0)
-    diff[0, 0, 0, 1] = 20 * 640
-    before = _entry(det, 1)
-    det._update(diff, 1, _Plan)
-    assert _entry(det, 1) == before
-    assert det.dev[0, 0] != 640 and det.dev[0, 4] != 640
+def test_far_values_are_censored_and_replaced():
+    dev = 640
+    det = _detector(1, 64, 0, dev << 10)
+    values = np.zeros((1, 64), dtype=np.int64)
+    values[0, 0] = 2 * dev  # at the censor level, kept
+    values[0, 1] = -2 * dev - 1  # beyond it on the low side
+    values[0, 2] = -100 * dev  # below, so the one-sided hold stays off
+    det._update(values, 1, _plan())
+    substitute = (dev * 13073 + (1 << 13)) >> 14
+    gmean_x = 2 * dev * 16
+    gdev_x = ((2 * dev + 2 * substitute) * 22561 + 512) >> 10
+    assert det.mean_x[0] == (gmean_x + 32) >> 6
+    assert det.dev_x[0] == (dev << 10) + ((gdev_x - (dev << 10) + 32) >> 6)
+
+
+def test_young_groups_are_not_censored():
+    for age in (0, 1):
+        det = _detector(1, age, 0, 640 << 10)
+        values = np.zeros((1, 64), dtype=np.int64)
+        values[0, 0] = 64 * 6400
+        det._update(values, 1, _plan())
+        assert det.mean_x[0] == 6400 << 10
+        assert det.dev_x[0] == (64 * 6400 * 20534 + 512) >> 10
+        assert det.age[0] == age + 1
+
+
+def test_deviation_under_floor_restarts_the_group():
+    det = _detector(1, 1024, 5 << 10, 63 << 10, run=2)
+    values = _noise(700, seed=4)
+    det._update(values, 1, _plan(floor=1))
+    assert _state(det) == _reference_update(1024, 2, 5 << 10, 63 << 10, [int(v) for v in values[0]], floor=1)
+    assert det.age[0] == 1 and det.held_run[0] == 0
+    assert det.mean_x[0] == (5 << 10) + int(values.sum()) * 16
+
+
+def test_zero_deviation_recovers():
+    det = _detector(1, 0, 0, 0)
+    zeros = np.zeros((1, 64), dtype=np.int64)
+    det._update(zeros, 1, _plan())
+    det._update(zeros, 1, _plan())
+    assert det.age[0] == 2 and det.dev_x[0] == 0
+    for sweep in range(4):
+        det._update(_noise(700, seed=sweep), 1, _plan())
+    assert 0.6 < det.dev_x[0] / (700 << 10) < 1.4
+
+
+@pytest.mark.parametrize("step", [1.155, 0.866])
+def test_settled_deviation_follows_a_small_step(step):
+    groups = 64
+    det = _detector(groups, 1024, 0, 731 << 10)
+    rng = np.random.default_rng(6)
+    for _ in range(6000):
+        values = np.round(rng.normal(0.0, 731 * step, size=(groups, 64))).astype(np.int64)
+        det._update(values, groups, _plan())
+    ratio = np.median(det.dev_x) / (731 * step * 1024)
+    assert 0.97 < ratio < 1.03
+
+
+def test_pulse_feeds_no_more_than_its_share():
+    dev = 6400
+    det = _detector(1, 1024, 0, dev << 10)
+    det._update(np.full((1, 64), 1000 * dev, dtype=np.int64), 1, _plan())
+    assert dev << 10 < det.dev_x[0] < (dev << 10) * 1.01
+
+
+def test_rate_caps_the_age():
+    for rate in (6, 10):
+        det = _detector(1, (1 << rate) - 1, 0, 640 << 10)
+        for _ in range(3):
+            det._update(_noise(640, seed=rate), 1, _plan(rate=rate))
+        assert det.age[0] == 1 << rate
 
 
 def test_hold_ignores_floor_and_blanking():
-    plan = SimpleNamespace(ndm=16, max_delay=100, snr_warm=8, snr_thr=_Plan.snr_thr, snr_floor=255)
-    det = _detector(1, 10, 0, 640)
+    plan = SimpleNamespace(ndm=16, max_delay=100, snr_warm=8, snr_thr=8 << 8, snr_floor=1, snr_rate=10)
+    det = _detector(1, 1024, 0, 640 << 10)
     det.epoch, det.plan, det.t0 = 0, plan, 0
     det.history[:] = 0
-    before = [_entry(det, width) for width in range(5)]
     dd = np.zeros((16, 4), dtype=np.int64)
     dd[5, 0] = 400  # 40 deviations at width 1
     batch = Batch(t=8, counts=[8, 9, 10, 11], fills=[False] * 4, epoch=0, restart=False)
     hits, blanked = det.sweep(Sweep(batch=batch, order=np.arange(16), dd=dd), plan)
     assert blanked and hits == []
-    assert [_entry(det, width) for width in range(5)] == before
-    assert det.age[0] == 11
+    assert _state(det) == (0, 640 << 10, 1024, 1)
 
 
-def test_update_clips_at_three_deviations_both_ways():
-    dev = 640  # ten units
-    det = _detector(1, 64, 0, dev)
-    diff = np.zeros((1, 16, 4, 5), dtype=np.int64)
-    diff[0, 0, 0, :] = 6 * dev  # above the clip, under the threshold
-    diff[0, 1, 0, :] = -100 * dev  # a deep dip
-    det._update(diff, 1, _Plan)
-    gmad = (2 * 3 * dev + 32) >> 6
-    gdev = (gmad * 20534 + (1 << 13)) >> 14
-    assert det.mean[0, 0] == 0
-    assert det.dev[0, 0] == dev + ((gdev - dev + 32) >> 6)
+def test_new_epoch_restarts_statistics_whatever_the_rate():
+    plan = SimpleNamespace(ndm=16, max_delay=100, snr_warm=8, snr_thr=8 << 8, snr_floor=1, snr_rate=6)
+    det = _detector(1, 1024, 0, 640 << 10, run=3)
+    det.epoch, det.plan, det.t0 = 0, SimpleNamespace(), 0
+    batch = Batch(t=8, counts=[8, 9, 10, 11], fills=[False] * 4, epoch=1, restart=False)
+    det.sweep(Sweep(batch=batch, order=np.arange(16), dd=np.zeros((16, 4), dtype=np.int64)), plan)
+    assert det.age[0] == 1 and det.held_run[0] == 0
 
 
-def test_update_before_age_two_is_not_clipped():
-    det = _detector(1, 1, 0, 640)
-    diff = np.zeros((1, 16, 4, 5), dtype=np.int64)
-    diff[0, 0, 0, :] = 64 * 6400
-    det._update(diff, 1, _Plan)
-    assert det.mean[0, 0] == 6400
+def test_hit_scored_against_derived_width():
+    plan = SimpleNamespace(ndm=16, max_delay=0, snr_warm=0, snr_thr=8 << 8, snr_floor=1, snr_rate=10)
+    det = _detector(1, 1024, 0, 640 << 10)
+    det.epoch, det.plan, det.t0, det.phase = 0, plan, 0, 2
+    det.history[:] = 0
+    det.history[3, -3:] = 50  # a width-4 pulse of 200 units, 10 units of width-1 deviation
+    dd = np.zeros((16, 4), dtype=np.int64)
+    dd[3, 0] = 50
+    batch = Batch(t=8, counts=[8, 9, 10, 11], fills=[False] * 4, epoch=0, restart=False)
+    hits, _ = det.sweep(Sweep(batch=batch, order=np.arange(16), dd=dd), plan)
+    best = max(hits, key=lambda hit: hit.snr)
+    assert best.dm == 3 and best.width == 2
+    assert best.snr == snr_of(200 * 64, *reciprocal(np.int64(1280)))
 
 
-def test_level_step_raises_settled_deviation_by_under_five_percent():
-    dev = 6400
-    det = _detector(1, 64, 0, dev)
-    det._update(np.full((1, 16, 4, 5), 1000 * dev, dtype=np.int64), 1, _Plan)
-    assert dev < det.dev[0, 0] < dev * 1.05
+# PLAN FIELD
+def _apply(rate):
+    counters = Counters()
+    regs = P.Registers(32, 64)
+    regs.write(P.REG_PLAN_NDM, 16, counters)
+    regs.write(P.REG_PLAN_SNR, 0x0004_0800 | rate << 24, counters)
+    return regs, regs.write(P.REG_CTRL, P.CTRL_APPLY, counters)
+
+
+def test_snr_rate_reset_and_range():
+    assert P.PLAN_RESET[P.REG_PLAN_SNR] >> 24 == 6
+    for rate in range(16):
+        regs, plan = _apply(rate)
+        if 6 <= rate <= 10:
+            assert plan is not None and plan.snr_rate == rate
+        else:
+            assert plan is None and regs.status_cause == P.CAUSE_RATE == 7

@@ -117,7 +117,7 @@ task automatic test_access_types();
   check_rw(REG_PLAN_SK, 32'h0000_010F, 32'h0000_0008);
   check_rw(REG_PLAN_SK_BOUNDS, 32'hFFFF_FFFF, 32'hFFFF_0000);
   check_rw(REG_PLAN_RFI, 32'h0000_FF03, 0);
-  check_rw(REG_PLAN_SNR, 32'h00FF_FFFF, 32'h0004_0800);
+  check_rw(REG_PLAN_SNR, 32'h0FFF_FFFF, 32'h0604_0800);
   check_rw(REG_PLAN_SNR_FLOOR, 32'h0000_FFFF, 1);
   check_rw(REG_PLAN_CLUS, 32'h03FF_00FF, 32'h0004_0008);
   check_rw(REG_PLAN_SPAN, 32'h0000_FFFF, 256);
@@ -402,7 +402,7 @@ task automatic test_busy_plan();
           end
           default: begin
             addr = REG_PLAN_SNR;
-            data = 32'h0004_0900 + 32'(tries);
+            data = 32'h0604_0900 + 32'(tries);
           end
         endcase
         u_harness.u_axil.write_skew(addr, data, 4'hF, skew, resp);
@@ -438,7 +438,7 @@ task automatic test_busy_plan();
   // Shadow as before the hammer, but for the one write taken
   expect_reg(REG_PLAN_DM0, taken_addr == REG_PLAN_DM0 ? taken_data : 0, '1);
   expect_reg(REG_MASK_BASE, taken_addr == REG_MASK_BASE ? taken_data & mask_bits(0) : 0, '1);
-  expect_reg(REG_PLAN_SNR, taken_addr == REG_PLAN_SNR ? taken_data : 32'h0004_0800, '1);
+  expect_reg(REG_PLAN_SNR, taken_addr == REG_PLAN_SNR ? taken_data : 32'h0604_0800, '1);
   for (int c = 0; c < NCHAN; c++) begin
     addr = coef_addr(c);
     expect_reg(addr, taken_addr == addr ? taken_data : (c == 0 ? COEF_DELAY_2040 : 0),

@@ -5,9 +5,15 @@ package snr_ref_pkg;
   localparam int HIST = 15;
   localparam longint DEV_MAX = (64'sd1 << 22) - 1;
   localparam longint THRS_MAX = (64'sd1 << 23) - 1;
-  localparam longint CAL = 20534;
-
-  localparam int AGE_MAX = 64;
+  localparam longint CAL_PLAIN = 20534;  // sqrt(pi / 2), 2.14
+  localparam longint CAL_CENSORED = 22561;  // 2^14 / 0.72620
+  localparam longint CUT_SCALE = 13073;  // sqrt(2 / pi), 2.14
+  localparam longint ROOT[WIDTHS] = '{16384, 23170, 32768, 46341, 65536};
+  localparam int FRAC = 10;  // bits kept below Q.6 in the width-1 state
+  localparam longint DX_MAX = DEV_MAX << FRAC;
+  localparam int FAR_MAX = 32;
+  localparam int RUN_LAST = 3;
+  localparam int HOLD_AGE = 8;  // a group may hold from this age on
 
   typedef enum int {
     STALE,
@@ -28,12 +34,15 @@ package snr_ref_pkg;
     hit_t      hit;
   } out_item_t;
 
+  // One stats row as written: width code w holds the width-1 mean times 2^w
   typedef struct {
     longint mean;
     longint dev;
     longint thr_sigma;
     longint recip;
     longint shift;
+    longint mean_low;
+    longint dev_low;
     bit     known;
   } entry_t;
 
@@ -45,15 +54,28 @@ package snr_ref_pkg;
     longint hist[][HIST];
     bit hist_known[][HIST];
 
-    // Statistics
+    // Width-1 state per group: mean and deviation in Q.16, age, held run
+    longint mean_x[];
+    longint dev_x[];
+    int age[];
+    int run[];
+    bit state_known[];
+
+    // Stats rows per width code and group, as the scoring reads them
     entry_t entry[WIDTHS][];
-    int age[];  // updates since the statistics restart
+
+    // Group being scored
     entry_t cur[WIDTHS];
     int cur_age;
-    longint acc_sum[WIDTHS];
-    longint acc_abs[WIDTHS];
-    int acc_over[WIDTHS];  // values with diff over thr_sigma
-    bit acc_known[WIDTHS];
+    bit cur_ready;
+    bit cur_restart;
+    longint cur_ref0;
+    longint cur_cut_mag;
+    longint acc_sum;
+    longint acc_abs;
+    int acc_far;
+    int acc_cut;
+    bit acc_known;
     int pos;
 
     // Plan and blanking
@@ -65,6 +87,7 @@ package snr_ref_pkg;
     longint thr;
     int warm;
     longint floor_dev;
+    int rate;
     longint max_delay;
     bit sweep_blanked;
 
@@ -73,19 +96,31 @@ package snr_ref_pkg;
     int blanked_batches;
     bit unknown_live;  // a live value depended on unknown data
 
-    // Group updates by rule, counted where the count over the threshold is known
+    // Group updates by rule, counted where the values are known
     int held_updates;
-    int moved_updates;  // age 2 or more, over half of the values over
-    int young_updates;  // age 0 or 1, some values over
-    int half_held;  // exactly 32 values over
-    int half_moved;  // exactly 33 values over
+    int forced_updates;  // would hold, but three held in a row
+    int moved_updates;  // at the cap, over half of the values far
+    int young_updates;  // age 0 or 1, some values far
+    int restart_updates;  // deviation under the floor at age 2 or more
+    int censored_values;
+    int all_censored;  // every value of the group censored
+    int half_held;  // exactly 32 values far
+    int half_moved;  // exactly 33 values far
+    int capped_updates;  // updates at the age cap
+    int early_far;  // values far, but the group too young to hold
+    int held_below_cap;
+    int max_rate_seen;
 
     function new(int ndm_max);
       this.ndm_max = ndm_max;
       ngroup = ndm_max / 16;
       hist = new[ndm_max];
       hist_known = new[ndm_max];
+      mean_x = new[ngroup];
+      dev_x = new[ngroup];
       age = new[ngroup];
+      run = new[ngroup];
+      state_known = new[ngroup];
       for (int w = 0; w < WIDTHS; w++) entry[w] = new[ngroup];
       reset();
     endfunction
@@ -97,6 +132,8 @@ package snr_ref_pkg;
       end
       for (int g = 0; g < ngroup; g++) begin
         age[g] = 0;
+        run[g] = 0;
+        state_known[g] = 0;
         for (int w = 0; w < WIDTHS; w++) entry[w][g].known = 0;
       end
       started = 0;
@@ -114,6 +151,10 @@ package snr_ref_pkg;
 
     static function longint min2(longint a, longint b);
       return (a < b) ? a : b;
+    endfunction
+
+    static function longint round_frac(longint value);
+      return (value + (64'sd1 << (FRAC - 1))) >>> FRAC;
     endfunction
 
     // Boxcars of one beat; returns whether every sum is known
@@ -145,54 +186,74 @@ package snr_ref_pkg;
       return all_known;
     endfunction
 
-    function void update_entry(int w, int g);
-      entry_t e = cur[w];
-      entry_t n;
-      longint ref_mean = (cur_age == 0) ? 0 : e.mean;
-      longint gmean = ref_mean + asr(acc_sum[w] + 32, 6);
-      longint gmad = (acc_abs[w] + 32) >> 6;
-      longint gdev = min2(DEV_MAX, (gmad * CAL + (1 << 13)) >> 14);
-      bit over_known = acc_known[w] && e.known;
-      bit held = (cur_age >= 2) && (acc_over[w] >= 1) && (acc_over[w] <= 32);
+    // Rows of every width from the width-1 state
+    function void write_rows(int g, bit known);
+      longint m = round_frac(mean_x[g]);
+      longint d = round_frac(dev_x[g]);
+      for (int w = 0; w < WIDTHS; w++) begin
+        entry_t n;
+        n.mean = m * (64'sd1 << w);
+        n.dev = min2(DEV_MAX, (d * ROOT[w] + (1 << 13)) >> 14);
+        n.thr_sigma = min2(THRS_MAX, (thr * n.dev + 128) >> 8);
+        if (n.dev == 0) begin
+          n.shift = 0;
+          n.recip = 65535;
+        end else begin
+          longint norm;
+          n.shift = 0;
+          for (int i = 0; i < 22; i++) if (n.dev[i]) n.shift = i;
+          norm = n.dev << (21 - n.shift);
+          n.recip = min2(65535, (64'sd1 << 37) / norm);
+        end
+        n.mean_low = (w == 0) ? (mean_x[g] & ((1 << FRAC) - 1)) : 0;
+        n.dev_low = (w == 0) ? (dev_x[g] & ((1 << FRAC) - 1)) : 0;
+        n.known = known;
+        entry[w][g] = n;
+      end
+    endfunction
 
-      if (over_known) begin
+    function void update_group(int g);
+      longint gmean_x = (cur_ref0 << FRAC) + (acc_sum << 4);
+      longint cal = cur_ready ? CAL_CENSORED : CAL_PLAIN;
+      longint gdev_x = min2(DX_MAX, (acc_abs * cal + (1 << (FRAC - 1))) >> FRAC);
+      int cap = 1 << rate;
+      bit would_hold = cur_ready && (cur_age >= HOLD_AGE) && (acc_far >= 1) && (acc_far <= FAR_MAX);
+      bit held = would_hold && (run[g] != RUN_LAST);
+      bit known = acc_known && ((cur_age == 0) || state_known[g]);
+
+      if (known) begin
         if (held) held_updates++;
-        else if (cur_age >= 2 && acc_over[w] > 32) moved_updates++;
-        else if (cur_age < 2 && acc_over[w] > 0) young_updates++;
-        if (cur_age >= 2 && acc_over[w] == 32) half_held++;
-        if (cur_age >= 2 && acc_over[w] == 33) half_moved++;
+        if (held && cur_age < cap) held_below_cap++;
+        if (cur_ready && cur_age < HOLD_AGE && acc_far >= 1 && acc_far <= FAR_MAX) early_far++;
+        if (would_hold && !held) forced_updates++;
+        if (cur_ready && cur_age >= HOLD_AGE && acc_far > FAR_MAX) moved_updates++;
+        if (cur_age < 2 && acc_far > 0) young_updates++;
+        if (cur_restart) restart_updates++;
+        if (cur_ready && cur_age >= HOLD_AGE && acc_far == FAR_MAX) half_held++;
+        if (cur_ready && cur_age >= HOLD_AGE && acc_far == FAR_MAX + 1) half_moved++;
+        if (cur_age == cap) capped_updates++;
+        if (acc_cut == DM_PER_GROUP * LANES) all_censored++;
       end
 
-      // A group holding a pulse writes its entry back as it was
       if (held) begin
-        entry[w][g] = e;
-        entry[w][g].known = over_known;
-        return;
-      end
-
-      if (cur_age >= 2) begin
-        int rate = 0;
-        while ((2 << rate) <= cur_age) rate++;
-        if (rate > 6) rate = 6;
-        n.mean = e.mean + asr(gmean - e.mean + (64'sd1 << (rate - 1)), rate);
-        n.dev  = e.dev + asr(gdev - e.dev + (64'sd1 << (rate - 1)), rate);
+        // mean_x and dev_x stay
+      end else if (cur_ready) begin
+        int r = 0;
+        longint half;
+        while ((2 << r) <= cur_age) r++;
+        if (r > rate) r = rate;
+        if (r > max_rate_seen && known) max_rate_seen = r;
+        half = 64'sd1 << (r - 1);
+        mean_x[g] = mean_x[g] + asr(gmean_x - mean_x[g] + half, r);
+        dev_x[g] = dev_x[g] + asr(gdev_x - dev_x[g] + half, r);
       end else begin
-        n.mean = gmean;
-        n.dev  = gdev;
+        mean_x[g] = gmean_x;
+        dev_x[g]  = gdev_x;
       end
-      n.thr_sigma = min2(THRS_MAX, (thr * n.dev + 128) >> 8);
-      if (n.dev == 0) begin
-        n.shift = 0;
-        n.recip = 65535;
-      end else begin
-        longint norm;
-        n.shift = 0;
-        for (int i = 0; i < 22; i++) if (n.dev[i]) n.shift = i;
-        norm = n.dev << (21 - n.shift);
-        n.recip = min2(65535, (64'sd1 << 37) / norm);
-      end
-      n.known = acc_known[w] && ((cur_age == 0) || e.known);
-      entry[w][g] = n;
+      run[g] = held ? run[g] + 1 : 0;
+      age[g] = cur_restart ? 1 : (cur_age >= cap) ? cap : cur_age + 1;
+      state_known[g] = known;
+      write_rows(g, known);
     endfunction
 
     // One beat into both units; boxes are returned for the box check
@@ -218,6 +279,7 @@ package snr_ref_pkg;
           thr       = plan.snr_thr;
           warm      = plan.snr_warm;
           floor_dev = longint'(plan.snr_floor) * 64;
+          rate      = plan.snr_rate;
           max_delay = plan.max_delay;
         end
         started = 1;
@@ -235,7 +297,10 @@ package snr_ref_pkg;
         sweep_blanked = (phase != LIVE);
         if (phase == WARM) warm_left--;
         if (clear) begin
-          for (int i = 0; i < ngroup; i++) age[i] = 0;
+          for (int i = 0; i < ngroup; i++) begin
+            age[i] = 0;
+            run[i] = 0;
+          end
         end
         if (sweep_blanked) blanked_batches++;
         item = '{kind: OUT_START, blanked: sweep_blanked, tags: tags, hit: '0};
@@ -243,16 +308,21 @@ package snr_ref_pkg;
         pos = 0;
       end
 
-      // Group start
+      // Group start: censoring levels come from the width-1 row
       if (pos == 0) begin
+        longint d;
         cur_age = age[g];
-        for (int w = 0; w < WIDTHS; w++) begin
-          cur[w] = entry[w][g];
-          acc_sum[w] = 0;
-          acc_abs[w] = 0;
-          acc_over[w] = 0;
-          acc_known[w] = 1;
-        end
+        for (int w = 0; w < WIDTHS; w++) cur[w] = entry[w][g];
+        d = cur[0].dev;
+        cur_ready = (cur_age >= 2) && (d >= floor_dev);
+        cur_restart = (cur_age >= 2) && !cur_ready;
+        cur_ref0 = (cur_age == 0) ? 0 : cur[0].mean;
+        cur_cut_mag = (d * CUT_SCALE + (1 << 13)) >> 14;
+        acc_sum = 0;
+        acc_abs = 0;
+        acc_far = 0;
+        acc_cut = 0;
+        acc_known = 1;
       end
 
       // Scoring
@@ -261,14 +331,11 @@ package snr_ref_pkg;
         longint ref_mean = (cur_age == 0) ? 0 : cur[w].mean;
         for (int k = 0; k < LANES; k++) begin
           longint diff = b[k][w] * 64 - ref_mean;
-          longint c;
-          longint lim;
           longint snr;
           bit     hit;
           hit = (cur_age >= 2) && (cur[w].dev >= floor_dev) && (diff > cur[w].thr_sigma) &&
                 !sweep_blanked;
           if (hit && (!known || !cur[w].known)) unknown_live = 1;
-          if (diff > cur[w].thr_sigma) acc_over[w]++;
           snr = 0;
           if (diff > 0) begin
             snr = min2(65535, (diff * cur[w].recip + (64'sd1 << (7 + cur[w].shift))) >>
@@ -279,13 +346,30 @@ package snr_ref_pkg;
             best_width[k] = w;
             best_snr[k]   = snr;
           end
-          lim = min2(THRS_MAX, 3 * cur[w].dev);
-          c   = (cur_age >= 2) ? ((diff > lim) ? lim : (diff < -lim) ? -lim : diff) : diff;
-          acc_sum[w] += c;
-          acc_abs[w] += (c < 0) ? -c : c;
-          if (!known) acc_known[w] = 0;
         end
       end
+
+      // Width-1 values of the group feed the update
+      begin
+        longint d = cur[0].dev;
+        longint far_lim = min2(THRS_MAX, 3 * d);
+        for (int k = 0; k < LANES; k++) begin
+          longint v = b[k][0] * 64 - cur_ref0;
+          longint mag = (v < 0) ? -v : v;
+          bit cut = cur_ready && (mag > 2 * d);
+          if (cut) begin
+            acc_abs += cur_cut_mag;
+            acc_cut++;
+            censored_values++;
+          end else begin
+            acc_sum += v;
+            acc_abs += mag;
+          end
+          if (v > far_lim) acc_far++;
+        end
+        if (!known) acc_known = 0;
+      end
+
       for (int k = 0; k < LANES; k++) begin
         if (best_valid[k]) begin
           item.kind      = OUT_HIT;
@@ -305,8 +389,7 @@ package snr_ref_pkg;
       // Group end
       pos++;
       if (pos == 16) begin
-        for (int w = 0; w < WIDTHS; w++) update_entry(w, g);
-        age[g] = (cur_age >= AGE_MAX) ? AGE_MAX : cur_age + 1;
+        update_group(g);
         pos = 0;
       end
 

@@ -4,7 +4,7 @@ module tb_snr;
   import snr_ref_pkg::*;
 
   parameter int unsigned NDM_MAX = TEST_NDM;
-  localparam int CYCLE_LIMIT = 3_000_000;
+  localparam int CYCLE_LIMIT = 8_000_000;
   localparam real NOISE_SIGMA = 26.94;  // sum of 8 uniform integers in -16..16
 
   // ==========================================================================
@@ -136,10 +136,10 @@ module tb_snr;
 
   always @(posedge clk) begin
     if (rst_n && u_snr.u_stats_ram.i_en && u_snr.u_stats_ram.i_we) begin
-      int            w;
-      int            g;
-      logic   [87:0] row;
-      entry_t        e;
+      int             w;
+      int             g;
+      logic   [107:0] row;
+      entry_t         e;
       w   = int'(u_snr.u_stats_ram.i_addr) >> GROUP_BITS;
       g   = int'(u_snr.u_stats_ram.i_addr) & ((1 << GROUP_BITS) - 1);
       row = u_snr.u_stats_ram.i_wdata;
@@ -149,9 +149,10 @@ module tb_snr;
         if (longint'($signed(
                 row[21:0]
             )) != e.mean || longint'(row[43:22]) != e.dev || longint'(row[66:44]) != e.thr_sigma ||
-                longint'(row[82:67]) != e.recip || longint'(row[87:83]) != e.shift) begin
+                longint'(row[82:67]) != e.recip || longint'(row[87:83]) != e.shift ||
+                longint'(row[97:88]) != e.mean_low || longint'(row[107:98]) != e.dev_low) begin
           fail($sformatf(
-               "stats w %0d g %0d: got mean %0d dev %0d thr %0d recip %0d shift %0d, expected %0d %0d %0d %0d %0d",
+               "stats w %0d g %0d: got mean %0d dev %0d thr %0d recip %0d shift %0d low %0d %0d, expected %0d %0d %0d %0d %0d low %0d %0d",
                w,
                g,
                $signed(
@@ -161,11 +162,15 @@ module tb_snr;
                row[66:44],
                row[82:67],
                row[87:83],
+               row[97:88],
+               row[107:98],
                e.mean,
                e.dev,
                e.thr_sigma,
                e.recip,
-               e.shift
+               e.shift,
+               e.mean_low,
+               e.dev_low
                ));
         end
       end
@@ -319,6 +324,8 @@ module tb_snr;
   // One sweep of a batch; a reset can cut it abort_delay cycles after beat abort_at
   task automatic run_sweep(bit restart_tag = 0, int abort_at = -1, int abort_delay = 0);
     tags_t tags;
+    bit    plan_switch = (epoch != last_epoch);
+    last_epoch = epoch;
     tags.t = time_t'(batch_index * 4);
     for (int k = 0; k < LANES; k++) begin
       tags.count[k] = count_t'(48'h10_0000_0000 + batch_index * 4 + k);
@@ -344,6 +351,8 @@ module tb_snr;
     // The sweep start waits for the last beat to reach snr and for o_ready
     repeat (15) @(posedge clk);
     while (!ready) @(posedge clk);
+    check_group_state();
+    if (plan_switch) check_plan_restart();
     repeat ($urandom_range(gap_max)) @(posedge clk);
   endtask
 
@@ -357,8 +366,48 @@ module tb_snr;
     rst_n <= 1'b1;
   endtask
 
-  task automatic set_plan(int thr, int warm, int floor_dev, int max_delay, int new_ndm);
+  // Ages and held runs after every sweep; a plan switch must bring them to zero
+  int state_checked = 0;
+  int plan_restarts = 0;
+  bit last_epoch = 1'b0;
+
+  // Every group of the first sweep of a plan has had exactly one update
+  task automatic check_plan_restart();
+    for (int g = 0; g < ndm / 16; g++) begin
+      if (u_snr.group_age_r[g] != 1 || u_snr.group_run_r[g] != 0) begin
+        fail($sformatf(
+             "group %0d after a plan switch: age %0d run %0d, expected 1 0",
+             g,
+             u_snr.group_age_r[g],
+             u_snr.group_run_r[g]
+             ));
+      end
+    end
+    plan_restarts++;
+  endtask
+
+  task automatic check_group_state();
+    for (int g = 0; g < ndm / 16; g++) begin
+      int age_rtl = int'(u_snr.group_age_r[g]);
+      int run_rtl = int'(u_snr.group_run_r[g]);
+      if (age_rtl != model.age[g] || run_rtl != model.run[g]) begin
+        fail($sformatf(
+             "group %0d: age %0d run %0d, expected %0d %0d",
+             g,
+             age_rtl,
+             run_rtl,
+             model.age[g],
+             model.run[g]
+             ));
+      end
+      state_checked++;
+    end
+  endtask
+
+  task automatic set_plan(int thr, int warm, int floor_dev, int max_delay, int new_ndm,
+                          int rate = 6);
     plan.snr_thr   = 16'(thr);
+    plan.snr_rate  = 4'(rate);
     plan.snr_warm  = 8'(warm);
     plan.snr_floor = 16'(floor_dev);
     plan.max_delay = delay_t'(max_delay);
@@ -375,10 +424,14 @@ module tb_snr;
     pulses.push_back(p);
   endtask
 
-  // The model's noise estimate after noise alone, against the true sigma
+  // The model's noise estimate after noise alone, against the true sigma.
+  // This noise has lighter tails than Gaussian, so fewer values are censored
+  // and the censored estimator settles 1.7% high (fixed point of its update).
+  localparam real CENSOR_BIAS = 1.017;
+
   task automatic check_noise_estimate();
     for (int w = 0; w < WIDTHS; w++) begin
-      real sigma = NOISE_SIGMA * $sqrt(real'(1 << w));
+      real sigma = NOISE_SIGMA * $sqrt(real'(1 << w)) * CENSOR_BIAS;
       for (int g = 0; g < ndm / 16; g++) begin
         real dev = real'(model.entry[w][g].dev) / 64.0;
         real mean = real'(model.entry[w][g].mean) / 64.0;
@@ -420,11 +473,13 @@ module tb_snr;
     model = new(NDM_MAX);
 
     // Plan A, first cycle after reset carries a beat
-    set_plan(16'h05c3, 3, 1, 24, 64);
+    set_plan(16'h05c3, 3, 1, 24, 64, 6);
     epoch = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (50) run_sweep();
+    // The censored estimator pulls an error back at about a third of the
+    // weight, so the estimate is checked well after the age cap
+    repeat (200) run_sweep();
     check_noise_estimate();
 
     // Sparse pulses against the float S/N, then dense ones
@@ -446,11 +501,11 @@ module tb_snr;
     flood_amp = 0;
     repeat (4) run_sweep();
 
-    // Floods over exactly half of each group's values, which hold the entry,
-    // then over one more, which updates it
+    // Floods over exactly half of each group's values, which hold the entry
+    // three times and then force an update, then over one more, which updates it
     flood_amp    = 1500;
     flood_values = 32;
-    repeat (2) run_sweep();
+    repeat (5) run_sweep();
     flood_values = 33;
     repeat (2) run_sweep();
     flood_amp    = 0;
@@ -470,14 +525,14 @@ module tb_snr;
     gap_max = 40;
 
     // Plan switch to fewer DMs, no warm-up, lower threshold
-    set_plan(16'h0433, 0, 1, 8, 32);
+    set_plan(16'h0433, 0, 1, 8, 32, 7);
     epoch = !epoch;
     going_up = 1;
     add_pulses(10, batch_index + 6, 20);
     repeat (30) run_sweep();
 
     // A floor above every deviation gives no hit
-    set_plan(16'h04a7, 1, 4000, 8, 32);
+    set_plan(16'h04a7, 1, 4000, 8, 32, 8);
     epoch = !epoch;
     going_up = 1;
     add_pulses(10, batch_index + 8, 15);
@@ -505,6 +560,30 @@ module tb_snr;
       repeat (16) run_sweep();
     end
 
+    // Slowest weight. A source in eight values of every group is not held while
+    // the group is young, is held three times in a row and forced on the fourth
+    // once it is older, and again once the age has reached its cap of 1024.
+    set_plan(16'h0500, 1, 1, 8, 32, 10);
+    epoch = !epoch;
+    going_up = 1;
+    gap_max = 0;
+    repeat (12) run_sweep();
+    flood_amp    = 1500;
+    flood_values = 8;
+    repeat (2) run_sweep();
+    flood_amp = 0;
+    repeat (200) run_sweep();
+    flood_amp = 1500;
+    repeat (6) run_sweep();
+    flood_amp = 0;
+    repeat (830) run_sweep();
+    flood_amp = 1500;
+    repeat (6) run_sweep();
+    flood_amp    = 0;
+    flood_values = 64;
+    repeat (4) run_sweep();
+    gap_max = 40;
+
     repeat (60) @(posedge clk);
     finish_test();
   end
@@ -528,13 +607,24 @@ module tb_snr;
     end
     if (stats_checked < 1000) fail($sformatf("only %0d stats rows checked", stats_checked));
     if (boundary_values < 20) fail($sformatf("only %0d values on the threshold", boundary_values));
-    $display("group updates: %0d held, %0d moved, %0d young with values over, %0d at 32, %0d at 33",
-             model.held_updates, model.moved_updates, model.young_updates, model.half_held,
-             model.half_moved);
-    if (model.held_updates < 20) fail("too few held updates");
-    if (model.moved_updates < 5) fail("too few updates with over half the values over");
-    if (model.young_updates < 5) fail("too few young updates with values over");
-    if (model.half_held == 0 || model.half_moved == 0) fail("no update with 32 or 33 values over");
+    $display(
+        "group updates: %0d held (%0d below the cap), %0d too young, %0d forced, %0d moved, %0d young with values far, %0d restarted, %0d at 32, %0d at 33, %0d capped, %0d all censored, rate up to %0d",
+        model.held_updates, model.held_below_cap, model.early_far, model.forced_updates,
+        model.moved_updates, model.young_updates, model.restart_updates, model.half_held,
+        model.half_moved, model.capped_updates, model.all_censored, model.max_rate_seen);
+    $display("censored values %0d, group states checked %0d", model.censored_values, state_checked);
+    if (model.held_updates < 10) fail("too few held updates");
+    if (model.forced_updates < 2) fail("too few forced updates");
+    if (model.moved_updates < 5) fail("too few updates with over half the values far");
+    if (model.young_updates < 5) fail("too few young updates with values far");
+    if (model.restart_updates < 5) fail("too few updates restarted under the floor");
+    if (model.half_held == 0 || model.half_moved == 0) fail("no update with 32 or 33 values far");
+    if (model.all_censored == 0) fail("no update with every value censored");
+    if (model.max_rate_seen != 10) fail("the weight never reached 2^-10");
+    if (model.early_far < 2) fail("no group too young to hold met a source");
+    if (model.held_below_cap < 2) fail("no hold below the age cap");
+    if (model.censored_values < 1000) fail("too few censored values");
+    if (plan_restarts < 4) fail($sformatf("only %0d plan switches checked", plan_restarts));
     $display(
         "box beats %0d, stats rows %0d, outputs %0d, hits %0d, blanked batches %0d, values on the threshold %0d",
         box_checked, stats_checked, out_checked, hits_seen, blank_events, boundary_values);
