@@ -243,25 +243,31 @@ arrives in all channels at once. Take a pulse of amplitude ``a`` per channel
 and ``w`` samples wide, at trial ``d``, and let ``m_t`` be the number of
 channels in which the pulse is present at sample ``t``. With every channel
 in use, the subtraction removes ``a m_t / NCHAN`` from every channel at sample
-``t``, so at its own trial the pulse loses the fraction ::
+``t``, so at its own trial the pulse loses this fraction of its boxcar ::
 
    L = sum over t of m_t^2  /  (w NCHAN^2)
 
 With excluded channels, ``NCHAN`` is replaced by the number of channels in use
-and ``m_t`` counts only those.
-
-of its boxcar. At DM 0 (``DM0 = 0``, trial 0) every channel holds the pulse
-at the same samples, ``m_t = NCHAN`` for ``w`` samples, and ``L = 1``: the
-pulse is removed completely. For a width-1 pulse whose channels fall on ``k``
+and ``m_t`` counts only those. At DM 0 (``DM0 = 0``, trial 0) every channel
+holds the pulse at the same samples, ``m_t = NCHAN`` for ``w`` samples, and
+``L = 1``: the pulse is removed completely. For a width-1 pulse whose channels fall on ``k``
 distinct delays at its trial, ``L`` is at least ``1/k``, with equality when
 the channels are spread evenly over them. On a DM grid where the delay across
 the band grows by one sample per trial, ``k = d + 1``: half the pulse is lost
 at trial 1, a third at trial 2, and less than 10% from trial 10 on. A wider
 pulse loses more at the same trial, by the same formula. The dedispersed
 noise at these trials shrinks too, but the noise estimate is shared by a
-group of 16 trials and does not follow it. The S/N target is therefore
-measured with ``ZERODM_EN`` and ``IMPULSE_EN`` clear, and the RFI targets with
-them set.
+group of 16 trials and does not follow it.
+
+For this reason the recommended plan leaves ``ZERODM_EN`` clear
+(*Iguazu-FRB interface specification*, section *Search plan*), and the S/N
+and RFI targets are measured with that plan. The RFI target therefore runs
+two excision steps, SK over the longest block and impulse blanking, with no
+static mask. SK flags the carriers and blanking zeroes the broadband
+impulses. Leaving zero-DM subtraction off has its own cost at the lowest
+trials. A broadband impulse too faint to be blanked is no longer removed,
+and it reaches trial 0 as a narrow candidate. A site with such RFI should
+set ``ZERODM_EN`` and accept the loss above.
 
 Checks in the RTL
 -----------------

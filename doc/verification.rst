@@ -4,10 +4,11 @@ Verification
 We verify Iguazu-FRB against one transaction-level reference model written
 from the specification: the *Iguazu-FRB interface specification* and the unit
 notes (*Front end and normalization*, *RFI excision*, *Dedispersion*, *Boxcar
-and S/N*, *Clustering and trigger*). The model is bit-exact for the stream
-variant. It turns timed input beats and register accesses into the candidate
-records, the trigger pulses and the final counter values that the block must
-produce. A case generator builds the stimulus of each top-level test from a
+and S/N*, *Clustering and trigger*). The model is bit-exact for both input
+variants, except that it only estimates slot use in the packet input (see
+*Packet cases*). It turns timed input beats and register accesses into
+the candidate records, the trigger pulses and the final counter values that
+the block must produce. A case generator builds the stimulus of each top-level test from a
 short JSON description, runs the model on it and writes a bundle of plain text
 files that the SystemVerilog testbench replays and checks. Expected values
 never come from the RTL.
@@ -16,7 +17,8 @@ Reference model
 ---------------
 
 The model is the Python package ``igz_model`` under ``dv/model``, with one
-module per stage. It needs Python 3.11, NumPy and SciPy.
+module per stage. It needs Python 3.11, NumPy, SciPy and, for the packet
+variant, scapy.
 
 .. list-table::
    :header-rows: 1
@@ -46,6 +48,9 @@ module per stage. It needs Python 3.11, NumPy and SciPy.
        sink stall
    * - ``ideal``
      - floating-point matched filter
+   * - ``packet``
+     - packet front end: frame building with scapy, frame checks, reorder
+       window, hold timeout, resynchronization runs
    * - ``stimulus``, ``gen``
      - synthetic sky, RFI and input timing, case generator and bundles
    * - ``targets``
@@ -57,8 +62,8 @@ whole input spectra with the cycle of their last beat, and the watchdog
 makes its fills at their deadlines between arrivals. Everything after the
 front end is processed in data order, which decides every record, count and
 S/N value. Cycle timing enters only through the watchdog, the sink stall and
-the trigger bounds. The packet front end will be a second module beside
-``frontend`` that feeds the same ``Search`` object.
+the trigger bounds. The packet front end is a second module beside
+``frontend`` that feeds the same ``Search`` object (see *Packet cases*).
 
 Where the unit notes leave a choice, the model takes the following one, and a
 testbench failure on one of these points is first checked against the note.
@@ -104,7 +109,8 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
    * - ``build``
      - ``test`` (default), ``layout`` or ``full``
    * - ``seed``
-     - seed of the noise, the beat filler and the model's start state
+     - seed of the noise, the beat filler and the model's start state, mixed
+       with the run seed (see *Seeds*)
    * - ``slots``, ``period``
      - number of slots and cycles between slot starts
    * - ``first_count``
@@ -167,6 +173,16 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
    * - ``drain``
      - cycles to wait after the last beat, computed from the model when
        absent
+   * - ``accesses``
+     - register accesses in list order: ``after`` (slot), ``kind`` (``R`` or
+       ``W``), ``reg``, ``data`` and, for reads, ``mask``. A read whose
+       ``data`` is ``"model"`` expects a counter's value from a model run of
+       the input and writes before it, or the contents of a register that
+       only the case writes.
+   * - ``bench``
+     - testbench plusargs by name (``sink_ready``, ``reset_at``, ...), written
+       to ``plusargs.txt`` in the bundle and placed after those of the test
+       list
 
 Bundle format
 -------------
@@ -182,8 +198,9 @@ hexadecimal unless marked decimal.
      - meaning
    * - ``meta.txt``
      - ``key value``
-     - at least ``nchan``, ``ndm_max``, ``variant`` (``stream``), ``period``
-       (decimal cycles between spectrum starts used by the generator),
+     - at least ``nchan``, ``ndm_max``, ``variant`` (``stream`` or
+       ``pkt``), ``period`` (decimal cycles between spectrum starts used by
+       the generator),
        ``drain`` (decimal cycles to wait after the last input before the
        final checks) and ``sink_stall`` (0 or 1, with ``stall_from`` and
        ``stall_cycles`` in decimal when 1). The generator adds ``name``,
@@ -228,21 +245,189 @@ sink stalled, the FIFO and its output stage hold 33 records. The
 model assumes the sink drains at once outside the stall window, so a stall
 case keeps every record release well away from both ends of the window.
 
+Packet cases
+------------
+
+For the packet variant, ``gen --variant pkt`` turns every sent slot into one
+Ethernet II, IPv4 and UDP frame built with scapy. The frame carries the slot's
+powers and its counter as the sequence number, addressed to ``FE_DST_IP`` and
+``FE_DST_PORT``, which the generator writes before any input. Outages,
+gaps, bursts, duplicates, swaps, skips, restarts and strays act on frames as
+they act on spectra. Short and long spectra have no packet form, and a case
+that has them is refused. A case named ``pkt_*`` carries ``"variant": "pkt"``
+and runs only in the packet variant.
+
+.. code-block:: sh
+
+   python3 -m igz_model gen --variant pkt --case dv/tests/cases/pkt_frame_checks.json --out build/cases/pkt_frame_checks
+
+The packet front end of the model (``packet``) checks each frame in the
+order of the interface note, then applies the reorder window, the hold
+timeout and the resynchronization run at the cycle of the frame's last beat.
+It feeds the same ``Search`` object as the stream front end. Where the
+interface note leaves a point open, the model reads it as follows:
+
+* The DUT applies the rules a fixed few cycles after the last beat, so the
+  packet cases keep every deadline at least 90 cycles away from an arrival.
+  The stream cases run in this variant keep their own ``FE_PERIOD`` and
+  ``FE_TIMEOUT``, which leave 30 cycles or more.
+* Slot use is followed with a search that takes one channel per cycle
+  whenever it has one, so ``PKT_FULL`` is only estimated. The generator
+  fails a case that comes within four slots of the 16 unless the case gives a
+  range for ``PKT_FULL``.
+* A packet dropped as ``PKT_FULL`` neither extends nor clears a
+  resynchronization run, and this holds for the packet that would complete
+  one.
+* When a slide moves the window, only the numbers below its new first entry
+  leave it and are due when sent. A held number that is then sent on as
+  ``E`` is due one ``FE_PERIOD`` after its predecessor.
+* Fills made by a slide or a resynchronization (``FE_GAP_FILL``) do not count
+  towards the watchdog limits. A watchdog stopped at its limit starts again
+  only when a packet is sent as data, and every way of sending one sets a new
+  due time, so a deadline is never found already past.
+* ``E`` is overdue for a resynchronization run once its deadline has passed
+  since the run started, whether the watchdog then filled it or had stopped.
+  A stopped watchdog leaves ``E`` overdue until a packet is sent as data.
+
+Case keys
+~~~~~~~~~
+
+These keys come on top of those of the stream cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``variant``
+     - ``pkt`` for a case of the packet variant only
+   * - ``fe``
+     - also ``dst_ip`` (dotted text or a number) and ``dst_port``, by default
+       10.0.0.2 and 5000
+   * - ``errors``
+     - also ``displace``: the frame of slot ``at`` is sent after the frame of
+       slot ``at + by``, and the frames between move up one slot
+   * - ``packet.faults``
+     - ``at`` (slot) and the faults of that slot's own frame, below
+   * - ``packet.inject``
+     - an extra frame after the frame of slot ``after``, with that slot's
+       powers and the number ``seq_offset`` above its own (1 by default, the
+       number expected next, so the frame would take it if it passed),
+       ``gap`` idle cycles before it (40) and its faults
+   * - ``packet.noise``
+     - random ``tkeep`` and ``tuser`` on every beat but the last, in every
+       frame
+   * - ``packet.reset``
+     - a reset inside the input: ``at`` (slot), ``byte`` (a multiple of 8,
+       the number of bytes of that slot's frame sent before the reset, 0 for
+       none), ``idle`` (cycles before the reset, 0) and ``cycles`` (3)
+   * - ``nominal_origin``
+     - the trigger bound starts at the nominal end of the last spectrum of
+       the batch, so a hold or a loss in that batch must fit inside ``W + 8``
+   * - ``counter_ranges``
+     - counter name and ``[low, high]``, for a counter that the
+       specification bounds but does not fix
+
+.. list-table:: Frame faults
+   :header-rows: 1
+
+   * - key
+     - frame
+     - expected
+   * - ``mac_err``
+     - ``tuser`` set on the last beat
+     - ``PKT_MAC_ERR``
+   * - ``runt``, ``length``
+     - the frame cut or padded with zeros to this many bytes
+     - ``PKT_LENGTH`` below 58 or above 1,518
+   * - ``cut``
+     - this many bytes taken off the end
+     - ``PKT_LENGTH`` (frame ends early)
+   * - ``pad``
+     - this many bytes added after the IPv4 datagram
+     - valid
+   * - ``ethertype``
+     - EtherType
+     - ``PKT_ETHERTYPE``
+   * - ``ip_version``, ``ip_options``
+     - IPv4 version, words of NOP options (IHL above 5)
+     - ``PKT_IP_HDR``
+   * - ``mf``, ``frag_offset``, ``df``
+     - flags and fragment offset
+     - ``PKT_FRAGMENT``, DF alone valid
+   * - ``bad_csum``
+     - header checksum off by one bit
+     - ``PKT_IP_CSUM``
+   * - ``proto``
+     - IPv4 protocol
+     - ``PKT_PROTO``
+   * - ``dst_ip``, ``dst_port``
+     - destination address and port
+     - ``PKT_DST``
+   * - ``ip_len_delta``, ``udp_len_delta``
+     - IPv4 total length and UDP length moved by this many bytes
+     - ``PKT_LENGTH``
+   * - ``magic``, ``version``, ``nchan``
+     - payload header fields
+     - ``PKT_PAYLOAD``
+   * - ``seq_high``, ``beam``, ``tos``, ``ident``, ``ttl``, ``src_ip``,
+       ``src_port``, ``udp_csum``
+     - fields that are not checked
+     - valid
+   * - ``noise``
+     - random ``tkeep`` and ``tuser`` on every beat but the last
+     - valid
+
+Bundle of the packet variant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bundle is that of the stream variant with these differences.
+
+* ``meta.txt`` has ``variant pkt`` and adds ``frames`` (decimal number of
+  frames in ``frames.txt``) and ``restart`` (1 when the numbering goes back by
+  more than 8, which turns the record order check off).
+* ``frames.txt`` replaces ``input.txt``, one beat per line as ``IDLE TLAST
+  TUSER TKEEP TDATA``: ``IDLE`` decimal idle cycles before the beat, ``TLAST``
+  and ``TUSER`` 0 or 1, ``TKEEP`` two hexadecimal digits and ``TDATA`` 16,
+  frame byte ``8k+i`` in bits ``8i+7:8i`` of beat ``k``. Bytes past the end
+  of the frame on its last beat are random.
+* ``ORD`` in ``regs.txt`` and ``triggers.txt`` counts frames (beats with
+  ``TLAST``), dropped ones included.
+* A line of ``counters.txt`` may read ``INDEX LOW HIGH``, in which case the
+  counter must lie between ``LOW`` and ``HIGH`` inclusive (hexadecimal).
+* ``reset_beat`` and ``reset_cycles`` (decimal) in ``meta.txt`` ask for a
+  reset inside the input. The bench sends the beats before beat
+  ``reset_beat``, waits its ``IDLE`` count, holds ``i_rst_n`` low for
+  ``reset_cycles`` cycles and offers beat ``reset_beat`` from the first
+  cycle after reset ends. Nothing is expected before the reset. Accesses with
+  ``ORD`` -1 set the addresses and front-end settings before it, and
+  ``regs.txt`` then repeats every access of the case with ``ORD`` one past
+  the first frame after the reset, so that frame meets reset values. The
+  records, triggers and counters are those after the reset.
+
 Top-level testbench
 -------------------
 
-The top-level testbench (``dv/tb``) drives ``igz_frb_stream`` through its
-ports only. It holds a spectrum source, an AXI4-Lite master, a candidate
-sink, a passive scoreboard and a module of port assertions. Every bus model
-drives on the falling edge and samples on the rising edge. The sources are
-listed in ``dv/tb/files.f``.
+The top-level testbench (``dv/tb``) drives the top of either variant
+through its ports only. It holds an input source, an AXI4-Lite master, a
+candidate sink, a passive scoreboard and a module of port assertions. Every
+bus model drives on the falling edge and samples on the rising edge. The
+sources are listed in ``dv/tb/files.f``.
 
 The DUT, its clock and reset, the bus models and the port assertions are
 placed in ``igz_tb_harness``, which is instantiated as ``u_harness`` by both
 ``tb_top`` and the occupancy bench (``dv/tests/targets``). The scoreboard is
 kept in ``tb_top`` because the occupancy bench has no model to compare with.
-The DUT is therefore reached as ``tb_top.u_harness.u_dut``. The directed register tests are in
-``dv/tests/regs`` and are included into the testbench.
+The DUT is therefore reached as ``tb_top.u_harness.u_dut``. The directed
+register tests are in ``dv/tests/regs`` and are included into the
+testbench.
+
+The variant is chosen at compile time. With ``IGZ_VARIANT_PKT`` defined the
+harness holds ``igz_frb_pkt`` and the frame source ``igz_tb_frame_src``,
+which replays ``frames.txt``. Otherwise it holds ``igz_frb_stream`` and the
+spectrum source ``igz_tb_spec_src``, which replays ``input.txt``. In the
+packet variant the port assertions also require ``o_frame_tready`` to be low
+in the first cycle after reset and high at every other time out of reset.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -272,6 +457,30 @@ The DUT is therefore reached as ``tb_top.u_harness.u_dut``. The directed registe
      - reset for L cycles at cycle C, then the whole case again
      - off, 3
 
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+``dv/tests/tests.txt`` lists every test as name, kind, variant and target.
+The variant column holds ``stream`` or ``pkt`` for a row that simulates that
+top, and ``-`` for a unit bench, the model self-tests or a target script,
+which simulate no top. ``dv/run_tests.py`` compiles a top-level or system
+row with ``rtl/igz_frb_<variant>.f`` and passes ``+define+IGZ_VARIANT_STREAM``
+or ``+define+IGZ_VARIANT_PKT``, and it asks the case generator for the bundle
+of that variant.
+
+.. code-block:: sh
+
+   make test                          # stream rows and the rows marked -
+   make test VARIANT=pkt              # packet rows and the rows marked -
+   make test VARIANT=stream,pkt       # both, as in CI, each row once
+   make test TEST=top_pkt_restart     # one test, in the variant of its row
+   make test SEED=3                   # another run seed (see *Seeds*)
+
+A missing top file list fails every top-level and system row of its
+variant. A test that fails stays in the list and is entered in
+``dv/tests/known_issues.txt`` with a reason. It still runs, and its failure
+is reported without failing the run.
+
 Case replay
 ~~~~~~~~~~~
 
@@ -294,9 +503,9 @@ We check:
   number of pulses;
 * the counters of ``counters.txt``, read over AXI4-Lite after the drain;
 * every register read of ``regs.txt`` and an OKAY response to every access;
-* ready outputs low in every reset cycle (from the second cycle of the
-  reset at power-up), the other outputs low from the second reset cycle,
-  and no unknown control output out of reset.
+* ready outputs low from the second reset cycle on and in the first cycle
+  after reset, the other outputs low from the second reset cycle, and no
+  unknown control output out of reset.
 
 A case ends after ``drain`` cycles past its last beat. The watchdog stops the
 run at twice the cycles of the input, drain and stall plus 20,000, or at
@@ -314,12 +523,17 @@ number.
 Reset in mid-case
 ~~~~~~~~~~~~~~~~~
 
-The model does not cover a reset inside a case, so the bench cuts the case,
-applies reset, and in the first cycle after it offers an AXI4-Lite write, a
-read of ``ID`` and a one-beat spectrum together. It then checks every
-register against its reset value (``FE_SHORT`` reads 1), clears the
-counters and replays the whole case, which must match the bundle exactly. A
-record or trigger before the first spectrum of the replay is a leak.
+The model does not cover a reset given by ``+RESET_AT``, so the bench cuts
+the case, applies reset, and in the first cycle after it offers an AXI4-Lite
+write, a read of ``ID`` and a one-beat input together. In the stream variant
+that beat is a short spectrum, which reads 1 in ``FE_SHORT``. In the packet
+variant it is a runt frame, which reads 1 in ``PKT_FRAMES`` and in
+``PKT_LENGTH``. The bench then checks every register against its reset
+value, with those counters at 1, clears the counters and replays the whole case, which must match the
+bundle exactly. A record or trigger before the first spectrum of the replay
+is a leak. A reset that a packet case places inside its input
+(``packet.reset``) is part of the model run instead (see *Bundle of the
+packet variant*).
 
 Register tests
 ~~~~~~~~~~~~~~
@@ -360,8 +574,9 @@ Top-level tests of the stream variant
 -------------------------------------
 
 Every case runs at the test build (32 channels, 64 trials) with the watchdog
-on unless stated. The testbench compares records, trigger count and bounds,
-and the final counters of each bundle.
+on unless stated, and test ``top_<case>`` replays case ``<case>``. The
+testbench compares records, trigger count and bounds, and the final counters
+of each bundle.
 
 .. list-table::
    :header-rows: 1
@@ -425,26 +640,173 @@ and the final counters of each bundle.
      - every channel masked: no hit, no record
    * - ``dead_channel``
      - a channel that goes flat is marked dead and counted once
+   * - ``fill_counter``
+     - DECIM 4 with a lost spectrum at the start of a pulse's decimation
+       group at each phase, so a record's counter comes from a gap fill
+   * - ``random:1`` to ``random:4``
+     - constrained-random cases, below
 
-Planned tests of the packet variant
------------------------------------
+Other rows replay a case with bench options:
 
-The packet variant is specified in the interface note and not yet built. Its
-tests will replay frames built with scapy, with loss, reordering, duplicates
-and bad checksums, and will add these cases to the list above:
+* ``top_regs``: the register tests;
+* ``top_pulse_backpressure`` and ``top_storm_backpressure``:
+  ``pulse_widths`` and ``storm`` with the sink ready in 40% and 50% of
+  cycles and AXI4-Lite waits of up to 3 and 2 cycles;
+* ``top_reset_mid_case``, ``top_outage_reset`` and ``top_cw_sk_reset``:
+  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case.
 
-* every drop cause of the frame checks, one frame each, with the counters;
-* displacement 2 reordered at ``DECIM`` 1 and displacement 8 at ``DECIM`` 8,
-  and displacement 3 at ``DECIM`` 1 counted as a loss and a late drop, with
-  the trigger of a pulse behind the lost packet within ``W + 8``;
-* two adjacent losses at ``DECIM`` 1, where each number's deadline advances by
-  one period, so the second loss costs no more than the first;
-* two stale packets far below ``E`` arriving back to back while live traffic
-  flows: both are dropped, ``E`` does not move and the search is not blanked;
-* a source restart from 0, a single stray packet far above and far below,
-  and a loss of the first packets after reset;
-* a SymbiYosys proof at a window of 2 to 4 that every sequence number from
-  ``E`` onward leaves exactly once, as data or as fill, and in order.
+Seeds
+~~~~~
+
+``make test SEED=n`` (1 by default) gives one run seed to every random
+element of the run:
+
+* the simulator and the random start state of the DUT;
+* the testbench (``+SEED``), which draws the source gaps, the sink
+  backpressure and the AXI4-Lite response waits from it;
+* the case generator. A directed case keeps its own ``seed`` while the run
+  seed is 1. Any other run seed is mixed into it (a NumPy ``SeedSequence`` of
+  both), which changes the noise, the beat filler and the model's start
+  state;
+* the choice of the constrained-random case for ``TEST=top_random``.
+
+Every log starts with the run seed, and the generator prints the case seed
+and the noise seed it used. The model predicts the outcome for any seed, so
+every directed case must pass at every seed.
+
+Constrained-random cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``igz_model.randcase`` draws a whole case description from one seed and hands
+it to the generator, which keeps it in the bundle as ``case.json``. The rows
+``top_random_s1`` to ``top_random_s4`` draw from seeds 1 to 4, and
+``make test TEST=top_random SEED=n`` draws from ``n`` and runs with run seed
+``n``. A seed that fails stays in the list as a known issue until it is fixed.
+These cases run in the stream variant only, because they draw short and long
+spectra, which have no packet form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - drawn
+   * - plans
+     - a legal first plan (``DECIM`` 1 to 8, ``NDM`` 16 to 64, ``DM0`` up to
+       40, ``NORM_SHIFT`` 3 to 10, SK on or off with M of 16 to 256, zero-DM,
+       impulse blanking, threshold 6.5 to 12, ``W`` and ``DMWIN`` 1 to 16,
+       storm settings, up to four masked channels), and one change of two to
+       eight fields mid-stream, with a new ``DECIM`` half the time
+   * - input
+     - ``450 + 80 DECIM`` slots of 350 to 600 cycles, two to seven errors
+       (short, long, duplicate, swap, stray, counter skip, at most one skip
+       beyond ``GAP_FILL_MAX``), up to two outages shorter than the
+       watchdog's fill limit, gaps, idle cycles inside spectra, jitter, and a
+       burst only with the watchdog off
+   * - sky
+     - three to eight pulses at ideal S/N 12 to 45 outside the blanked
+       stretches, CW and impulses in some cases, a dead channel in some
+   * - registers
+     - reads of the plan, ``MASK``, front-end, ``COEF``, ``ID`` and ``BUILD``
+       registers under traffic, writes of ``FE_DST_IP`` and ``IRQ_ENABLE``,
+       and two quiet points that read every predicted counter and ``STATUS``,
+       with a counter clear at one of them in two cases out of three
+   * - testbench
+     - sink ready 30 to 100%, AXI4-Lite waits of up to 3 cycles, source gaps
+       in half the cases, and a reset of 1 to 20 cycles in the first half of
+       the input
+
+A counter read or clear is compared with the model only where the model's
+data order and the RTL's cycle order agree. The case leaves a gap ahead of
+the slot of each quiet point, and its accesses begin with enough reads, at
+four cycles or more each, to outlast a sweep and the pipeline behind it
+(``35 + 16 NDM + 700`` cycles). ``FE_TIMEOUT`` is set above the longest such
+gap, so the watchdog makes no fill in it. The plan change gets a gap of its
+own because its writes may take longer than one period. ``trigger_slack``
+adds the gaps, the outages and two timeouts to every trigger bound, because
+the latency requirement assumes input at the nominal rate.
+
+Top-level tests of the packet variant
+-------------------------------------
+
+The packet variant replays the cases below through the frame source. Every
+case runs at the test build with the hold timeout on unless stated, and test
+``top_pkt_<case>`` replays case ``<case>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - ``pkt_frame_checks``
+     - each drop cause once and each neighbouring pair of causes, every
+       injected frame carrying the number expected next, then valid frames
+       with DF, trailing bytes, every last-beat ``tkeep`` length, 1,518
+       bytes, high sequence bits and unchecked fields varied
+   * - ``pkt_reorder_window``
+     - displacements of 1, 3 and 7 reordered, 8 slides the window with one
+       fill and leaves a stray, a duplicate of a sent and of a held packet
+       (``FE_TIMEOUT`` of 9.5 periods)
+   * - ``pkt_loss_decim1``
+     - one loss and two adjacent losses at the end of a pulse's last batch at
+       ``DECIM`` 1, trigger within ``W + 8`` of the nominal arrival
+   * - ``pkt_displace_decim1``
+     - displacement 2 reordered and 3 filled by the hold timeout and then
+       late, at the end of a pulse's last batch, same bound
+   * - ``pkt_displace_decim8``
+     - displacement 7 reordered across the whole window and 8 sliding it, at
+       ``DECIM`` 8
+   * - ``pkt_restart``
+     - single strays far above and far below, a restart from 0 that
+       resynchronizes once ``E`` of the old numbering is overdue
+   * - ``pkt_outage_resync``
+     - an outage of 60 packets that stops the hold timeout at its fill
+       limit, then the source 1,000,000 numbers ahead: resynchronized on its
+       second packet
+   * - ``pkt_swap_deadline``
+     - packets 11 and 12 swapped at ``FE_TIMEOUT`` 100: one fill for 11 and
+       11 late, then 387 packets in order with no fill or late packet, as the
+       deadlines follow the arrivals of ``E`` and not the early send of 12
+   * - ``pkt_slow_source``
+     - a source period of 404 cycles against ``FE_PERIOD`` 400 for 400
+       packets: no timeout fill and no late packet while the source runs
+   * - ``pkt_resync_count``
+     - hold timeout off: a run of two does not complete ``RESYNC_RUN`` 3, a
+       restart does by its count alone
+   * - ``pkt_stale_pair``
+     - two stale packets in a row far below ``E`` and a pair far above while
+       live traffic flows: strays, no resynchronization, no blanking
+   * - ``pkt_first_lost``
+     - the first packets after reset lost or bad, no fill for them, an older
+       number late and one stray
+   * - ``pkt_back_to_back``
+     - bursts of nine frames with no idle cycle, no ``PKT_FULL``, S/N
+       bit-exact
+   * - ``pkt_reset_mid_frame``
+     - reset after three beats of a frame, the tail parsed as a frame from
+       the first cycle after reset (``PKT_ETHERTYPE``), hold timeout off
+   * - ``pkt_first_cycle``
+     - a valid frame offered in the first cycle after reset is taken one
+       cycle later and sets ``E``, hold timeout off
+   * - ``pkt_full``
+     - 40 frames with no idle cycle and no plan: ``PKT_FULL`` between 4 and
+       24, every number sent once (``NORM_IDLE_DROP`` exact)
+
+The stream cases without short or long spectra also run in this variant,
+as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
+``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
+search far enough to use up the slots, and ``arrival_restart``, which tests a
+rule of the stream watchdog. Three more rows run packet cases with bench
+options:
+
+* ``top_pkt_regs``: the register tests on the packet top;
+* ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in
+  40% of cycles and AXI4-Lite waits of up to 3 cycles;
+* ``top_pkt_reset_mid_case``: ``pkt_loss_decim1`` with a reset in mid-case
+  and the sink ready in 60% of cycles.
+
+The parser and the reorder window also have unit testbenches (``prx_parse``
+and ``prx_win``), which *Front end and normalization* describes in its
+section *Verification*.
 
 Model self-tests
 ----------------
@@ -462,7 +824,11 @@ or more than 32 pass or while the age is below 2, decided per width and
 whatever the floor and the blanking, the requantization against ``NORM_GAIN
 (P - mean) / sigma``, the zero-DM table, clustering on hand-worked cases
 (join, merge, fired clusters, early close, release order, storm, queue drop),
-and whole-chain runs in which a clean pulse is found at its trial.
+and whole-chain runs in which a clean pulse is found at its trial. For the
+packet front end it checks frames built with scapy against every drop cause,
+the reorder window and its slide, the hold-timeout deadlines (an arrival as
+``E``, a held packet, a swapped pair, a source 1% off the period, the stop at
+the fill limit) and resynchronization runs that wait for ``E`` to be overdue.
 
 Invariants
 ----------
@@ -478,29 +844,104 @@ Invariants
        testbench, the round counter assertion in the sum unit, and every
        top-level case through the bit-exact S/N
    * - no sample is overwritten before its last read
-     - pointer assertion in the buffer, the SymbiYosys proof, ``wrap_deep``
+     - pointer assertion in the buffer, the buffer proof, ``wrap_deep``
    * - the accumulator equals ``COEF * (DM0 + d)`` at every use
      - assertion in the delay unit, model self-test
    * - candidate spectrum counts never go backward within one numbering
      - clusterer assertion, top-level scoreboard on every case
    * - each cluster gives exactly one trigger
-     - clusterer assertion, ``CL_TRIGGERS`` against ``CL_CLUSTERS`` and the
-       trigger count of every case
+     - clusterer assertion, the trigger proof, ``CL_TRIGGERS`` against
+       ``CL_CLUSTERS`` and the trigger count of every case
    * - a front-end spectrum number leaves exactly once, as data or as fill
      - ``FE_SPECTRA``, ``FE_GAP_FILL`` and ``FE_TIMEOUT_FILL`` against
-       ``NORM_SPECTRA`` in every case
+       ``NORM_SPECTRA`` in every case, and in the packet input the
+       reorder-window assertions and their proof
    * - no group's statistics are read before their write-back
      - snr assertion, ``back_to_back``
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job under ``dv/formal``. Each job
+proves its properties for all time, by PDR or by k-induction of the stated
+depth, at a small size. The buffer and reorder-window jobs prove the
+concurrent assertions of the RTL itself, which the simulator also checks in
+every test. The other jobs state their properties in a harness beside the
+unit and follow one tracked entry where order matters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - unit and size
+     - proved
+     - method
+   * - ``dbuf``
+     - ``igz_dbuf``, test build
+     - no sample is overwritten before its last read, and the write phase
+       of a sweep ends
+     - PDR
+   * - ``fifo``
+     - ``igz_fifo``, depth 2 with 4-bit words and depth 4 with 2-bit
+       words
+     - level, ``ready`` and ``valid`` agree with the count, every word leaves
+       once and in order, the output is held while stalled
+     - PDR
+   * - ``skid``
+     - ``igz_skid``, 3 bits
+     - as for the FIFO, and ``o_ready`` depends on registered state only
+     - PDR
+   * - ``clus_release``
+     - ``igz_clus_release``
+     - records leave in wrap-safe time order, and a record is dropped only
+       when the queue is full
+     - k-induction, depth 2
+   * - ``clus_trig``
+     - ``igz_clus`` with a stub in place of its cluster table
+     - every firing gives exactly one ``o_trig`` pulse, pulses never come in
+       consecutive cycles or in the first cycle after reset, and a pending
+       firing waits at most one cycle
+     - PDR
+   * - ``prx_win_w2``, ``prx_win_w4``
+     - ``igz_prx_win`` with windows of 2 and 4, twice as many slots, 6- and
+       7-bit sequence numbers
+     - every slot in use has one owner, numbers leave in order, a fill never
+       takes the number of a held packet, and every valid packet is taken or
+       counted under exactly one drop cause
+     - k-induction, depth 3
+
+The window-4 job takes about six minutes. The environment of the window
+proofs and what they leave out are given in *Front end and normalization*,
+section *Verification*, and those of the buffer proof in *Dedispersion*.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage of ``rtl/igz_*.sv``
+under Verilator over both variants. It builds every unit testbench once and
+the top-level testbench once per variant, with that variant's define, and
+runs every unit, top-level and system row of the test list. A census build
+of each bare top supplies the full list of lines and branches, so a file
+that no test reaches still counts against the figure. The target is 90% of
+lines and of branches after the exclusions of
+``dv/coverage/exclusions.txt``, each of which carries its reason. Model
+self-tests and target scripts simulate no RTL and are not run. A failing
+run that is not a listed known issue, a failing build or an exclusion that
+matches nothing fails ``make coverage`` whatever the figures.
 
 Cover points
 ------------
 
-Coverage will count these points on the top-level run, each at least once.
+Coverage will count these points on the top-level runs of both variants,
+each at least once.
 
 * Front end: each row of the sequence table, a resynchronization with
   ``RESYNC_RUN`` 1 and above 1, a watchdog fill, the watchdog stopping at its
   limit, a spectrum ending in the cycle of its deadline, short and long
   spectra, ``tready`` low.
+* Packet input: each drop cause, a packet held and then sent, a slide of
+  the window, a resynchronization, a hold-timeout fill, ``PKT_FULL``, a frame
+  cut by reset, a frame offered in the first cycle after reset.
 * Normalization: a plan taken at a batch boundary, a statistics restart by
   DECIM change and by resynchronization, a clipped sample at each end, a
   channel marked dead and revived.
@@ -519,188 +960,50 @@ Target measurements
 -------------------
 
 Both measurements run on the model alone, so they stand for the RTL only
-through the bit-exact cases above. Each prints its figures and ends with
-``PASS`` or ``FAIL``.
+through the bit-exact cases above. Both use the plan that the *Iguazu-FRB
+interface specification* recommends in its section *Search plan*, with
+``SK_LO`` and ``SK_HI`` computed from the statistics of the synthetic sky.
+Each prints the plan and the excision steps it ran, its figures and a loss
+budget (the S/N of every pulse after each stage of the chain), and ends with
+``PASS`` or ``FAIL``. Each takes a few minutes.
 
 .. code-block:: sh
 
    export PYTHONPATH=dv/model
-   python3 -m igz_model snr-target    # about 50 s on 8 cores
-   python3 -m igz_model rfi-target    # about 30 s
+   python3 -m igz_model snr-target
+   python3 -m igz_model rfi-target                # --no-packet leaves out the packet variant
 
-S/N. We inject 200 top-hat pulses on the DM grid of a full-width
-build (256 channels, ``NDM = 256``, deepest delay 500 samples), with widths 1
-to 16 in turn and ideal S/N drawn between 15 and 25. They run in 8 streams,
-384 samples apart, with zero-DM and impulse excision off, ``W = 4``,
-``SNR_THR = 8`` and ``SNR_WARM = 8``. The float ideal dedisperses the
-unquantized powers with the delays of the injection (the cold-plasma delay of
-the trial rounded to a sample), sums a boxcar of the true width and divides by
-the true noise. The model's peak is the highest hit S/N within 3 samples
-before and 18 samples after the pulse end, at any trial. Every pulse must
-reach 0.80 of its ideal. The script lists each pulse under that and prints
-the mean and lowest ratio for every width.
+S/N. We inject 200 top-hat pulses on the DM grid of a full-width build (256
+channels, ``NDM = 256``, deepest delay 500 samples), with widths 1 to 16 in
+turn and ideal S/N drawn between 15 and 25. They run in 8 streams, 384
+samples apart, with ``SNR_WARM = 8`` so that the first pulses of a stream
+are searched. The float ideal dedisperses the unquantized powers with the
+delays of the injection (the cold-plasma delay of the trial rounded to a
+sample), sums a boxcar of the true width and divides by the true noise. The
+model's peak is the highest hit S/N within 3 samples before and 18 samples
+after the pulse end, at any trial. Every pulse must reach 0.80 of its ideal.
+The script lists each pulse under that and prints the mean and lowest ratio
+for every width.
 
-RFI. At the test build (32 channels, 64 trials) we add on-off
-carriers of 3 sigma in 8 channels and a broadband impulse of 5 sigma every
-1,000 spectra, with zero-DM subtraction, impulse blanking (threshold 2.0) and
-SK (M = 256, bounds six estimator deviations either side of the Gaussian
-value) on, ``W = 4`` and ``SNR_WARM = 96``. 100 pulses at ideal S/N 15 with
-widths 1 to 16 are injected 384 samples apart, each at a trial drawn
-uniformly from 0 to 63. A pulse is found when a record's best member lies
-within 20 samples before and 8 after its end, with its trial inside the
-record's DM range widened by 2. For every missed pulse the script prints the
-zero-DM loss that *RFI excision* states for it (with the CW channels out of
-use) and how many of its own spectra were blanked as impulses. A second run
-of 50,000 spectra of noise and RFI at threshold 8 counts every non-storm
-record after the first 1,024 spectra (one SK block, its flag lag and the
-warm-up) as a false candidate. The packet variant, with 1% loss and 0.5%
-reordering on top, is not measured because the model has no packet front
-end, so the script fails the RFI target until it has one.
+RFI. At the test build (32 channels, 64 trials) we add on-off carriers of 3
+sigma in 8 channels and a broadband impulse of 5 sigma every 1,000 spectra.
+The plan leaves zero-DM subtraction off, so the carriers are left to SK and
+the impulses to blanking. 100 pulses at ideal S/N 15 with widths 1 to 16 are
+injected 384 samples apart, each at a trial drawn uniformly from 0 to 63. A
+pulse is found when a record's best member lies within 20 samples before and
+8 after its end, with its trial inside the record's DM range widened by 2.
+For every missed pulse the script prints how many of its own spectra were
+blanked as impulses, and, when the plan has zero-DM subtraction on, the loss
+that *RFI excision* states for it. A second run of 50,000 spectra of noise
+and RFI at threshold 8 counts every non-storm record after the first 1,024
+spectra (one SK block, its flag lag and the warm-up) as a false candidate.
+For the packet variant both runs are made again on the same sky with every
+spectrum sent as a frame through the model's packet front end
+(``FE_PERIOD`` 400, ``FE_TIMEOUT`` 1,000). Each packet is lost with a
+probability of 1%, and 0.5% of them are moved one or two places later. The
+script passes only when both variants meet both figures, so with
+``--no-packet`` it always ends in ``FAIL``.
 
-.. list-table:: Results of the last run
-   :header-rows: 1
-
-   * - measurement
-     - figure
-     - target
-     - result
-   * - pulses whose model peak S/N reaches 0.80 of the float matched filter
-     - 119 of 200 (mean ratio 0.820, lowest 0.582, every pulse has a hit)
-     - 200 of 200
-     - missed
-   * - pulses at ideal S/N 15 found under RFI, stream variant
-     - 74 of 100
-     - 95
-     - missed
-   * - false candidates in 50,000 spectra of noise and RFI, stream variant
-     - 0
-     - at most 2
-     - met
-   * - both RFI figures, packet variant
-     - not run
-     - as above
-     - missed
-
-.. list-table:: S/N ratio per injected width (last run)
-   :header-rows: 1
-
-   * - width
-     - pulses
-     - mean ratio
-     - lowest ratio
-     - under 0.80
-   * - 1
-     - 13
-     - 0.913
-     - 0.845
-     - 0
-   * - 2
-     - 13
-     - 0.923
-     - 0.876
-     - 0
-   * - 3
-     - 13
-     - 0.811
-     - 0.688
-     - 6
-   * - 4
-     - 13
-     - 0.903
-     - 0.850
-     - 0
-   * - 5
-     - 13
-     - 0.835
-     - 0.779
-     - 3
-   * - 6
-     - 13
-     - 0.827
-     - 0.655
-     - 2
-   * - 7
-     - 13
-     - 0.869
-     - 0.806
-     - 0
-   * - 8
-     - 13
-     - 0.908
-     - 0.789
-     - 1
-   * - 9
-     - 12
-     - 0.808
-     - 0.685
-     - 6
-   * - 10
-     - 12
-     - 0.790
-     - 0.703
-     - 6
-   * - 11
-     - 12
-     - 0.775
-     - 0.690
-     - 9
-   * - 12
-     - 12
-     - 0.733
-     - 0.655
-     - 10
-   * - 13
-     - 12
-     - 0.726
-     - 0.582
-     - 11
-   * - 14
-     - 12
-     - 0.748
-     - 0.609
-     - 10
-   * - 15
-     - 12
-     - 0.797
-     - 0.676
-     - 6
-   * - 16
-     - 12
-     - 0.724
-     - 0.608
-     - 11
-
-The group update now holds an entry while 1 to 32 of its values pass the
-threshold, so a pulse no longer raises the deviation it is scored against.
-Over the 200 pulses, the deviation used for the peak hit has a median of 1.005
-times its own median over the run. Width 16 stands out at 1.11. Most pulses
-of width 12 to 16 pass in more than 32 of their group's 64 values in two or
-three batches, and those updates go ahead as if the level had moved. Pulses
-with such updates do no worse than those without at widths 12 to 16, so this
-is not the main loss.
-
-Three effects account for most of what remains:
-
-* Only widths 1, 2, 4, 8 and 16 are searched, so a top-hat of width 3, 6 or
-  12 reaches at best 0.87 of its matched filter and one of width 11 at best
-  0.85, before any quantization.
-* The normalization mean follows every sample with a weight of 1/64, so it
-  rises during a pulse and removes about ``(W - 1) / 128`` of the amplitude
-  of a pulse of width ``W`` (12% at width 16).
-* The same running mean adds slow noise to the wide boxcars. In one stream
-  the median deviation at width 16 is 7% above four times the width-1
-  deviation (the white-noise value), while the float ideal divides by the
-  true noise.
-
-Even pulses of width 1 and 2, which need no width match, reach only 0.91 and
-0.92 on average.
-
-Under RFI, 12 of the 100 pulses have a stated zero-DM loss above 0.47, which
-alone takes an ideal S/N of 15 under the threshold of 8. They lie at trials 1
-to 8, where the delay across the band is at most 25 samples, and 10 of them
-(all at trials 1 to 5) are missed. Nine of those 10 also had some of their own
-spectra blanked as impulses. Of the other 16 misses, 13 are pulses of width 9
-to 16, which carry a stated zero-DM loss of 0.08 to 0.46 as well as the S/N
-loss above, and 3 are pulses of width 3 to 7 at trials 3 and 4 with a loss of
-0.28 to 0.46. Leaving out the 12 pulses with the largest stated loss would
-still give only 72 of 88 (0.82).
+The figures of the last run are kept in the results table of the README
+(section *Measured results*), and a target that is missed is entered in
+``dv/tests/known_issues.txt``.

@@ -12,6 +12,11 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
+# Run by name only: the constrained-random case drawn from the run's own seed
+RANDOM_TEST = "top_random"
+
+VARIANTS = ("stream", "pkt")
+
 
 def read_table(path):
     rows = []
@@ -22,9 +27,25 @@ def read_table(path):
     return rows
 
 
-def run(cmd, log, timeout):
+# Test list rows: name, kind, the variant whose top it simulates ("-" for
+# none, such rows run whatever the variant) and target.
+def read_tests(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        row = line.split(None, 3)
+        if len(row) < 3 or (row[2] != "-" and row[2] not in VARIANTS):
+            raise ValueError(f"{path}:{number}: want 'name kind variant target'")
+        rows.append(row + [""] * (4 - len(row)))
+    return rows
+
+
+def run(cmd, log, timeout, seed, note=""):
     start = time.monotonic()
     with open(log, "w") as out:
+        out.write(f"seed {seed}\n" + note)
         out.write("$ " + " ".join(shlex.quote(word) for word in cmd) + "\n")
         out.flush()
         try:
@@ -43,47 +64,71 @@ def passed(code, log):
     return code == 0 and "PASS" in lines and "FAIL" not in lines
 
 
-def run_test(name, kind, target, args, out_dir):
+# A bundle may carry bench settings of its own, one plusarg a line. Those of
+# the test list come first on the command line and so take precedence.
+def bench_plusargs(bundle):
+    path = Path(bundle) / "plusargs.txt"
+    if not path.exists():
+        return []
+    return [line.strip() for line in path.read_text().splitlines() if line.strip()]
+
+
+def run_test(name, kind, variant, target, args, out_dir):
     log = out_dir / f"{name}.log"
     sim = shlex.split(args.sim)
+    top_list = f"rtl/igz_frb_{variant}.f"
+    if kind in ("top", "system") and not (ROOT / top_list).exists():
+        Path(log).write_text(f"{top_list} is missing, so the {variant} top cannot be built\n")
+        return name, False, 0.0
+    variant_define = [f"+define+IGZ_VARIANT_{variant.upper()}"]
     if kind == "unit":
         top = "tb_" + Path(target).name
-        cmd = sim + ["-f", f"{target}/files.f", "--top", top]
-        code, took = run(cmd, log, args.timeout)
+        cmd = sim + ["-f", f"{target}/files.f", "--top", top, f"+SEED={args.seed}"]
+        code, took = run(cmd, log, args.timeout, args.seed)
     elif kind == "top":
         words = target.split()
         plusargs = [word for word in words if word.startswith("+")]
         cases = [word for word in words if not word.startswith("+")]
         took = 0.0
+        note = ""
         if cases:
             bundle = out_dir / "cases" / name
-            gen = [sys.executable, "-m", "igz_model", "gen", "--case", cases[0], "--out",
-                   str(bundle)]
+            if cases[0].startswith("random:"):
+                source = ["--random", cases[0].split(":", 1)[1]]
+            else:
+                source = ["--case", cases[0]]
+            gen = ([sys.executable, "-m", "igz_model", "gen"] + source
+                   + ["--seed", str(args.seed), "--out", str(bundle)])
+            if variant != "stream":
+                gen += ["--variant", variant]
             gen_log = out_dir / f"{name}.gen.log"
-            code, took = run(gen, gen_log, args.timeout)
+            code, took = run(gen, gen_log, args.timeout, args.seed)
+            note = Path(gen_log).read_text(errors="replace").split("\n", 2)[-1]
             if code != 0:
                 Path(log).write_text(Path(gen_log).read_text(errors="replace")
                                      + "\ncase generation failed\n")
                 return name, False, took
             plusargs.append(f"+CASE={bundle}")
-        cmd = sim + ["-f", f"rtl/igz_frb_{args.variant}.f", "-f", "dv/tb/files.f",
-                     "--top", "tb_top"] + plusargs
+            plusargs += bench_plusargs(bundle)
+        cmd = sim + variant_define + ["-f", top_list, "-f", "dv/tb/files.f",
+                                      "--top", "tb_top"] + plusargs + [f"+SEED={args.seed}"]
         if args.random_start:
-            cmd += shlex.split(args.random_start) + [f"igz_frb_{args.variant}"]
-        code, more = run(cmd, log, args.timeout)
+            cmd += shlex.split(args.random_start) + [f"igz_frb_{variant}"]
+        code, more = run(cmd, log, args.timeout, args.seed, note)
         took += more
     elif kind == "system":
         folder, top = target.split(":")
-        cmd = sim + ["-f", f"rtl/igz_frb_{args.variant}.f", "-f", f"{folder}/files.f", "--top", top]
-        code, took = run(cmd, log, args.timeout)
+        cmd = sim + variant_define + ["-f", top_list, "-f", f"{folder}/files.f", "--top", top,
+                                      f"+SEED={args.seed}"]
+        code, took = run(cmd, log, args.timeout, args.seed)
     elif kind == "pytest":
         cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", target]
-        code, took = run(cmd, log, args.timeout)
+        code, took = run(cmd, log, args.timeout, args.seed)
         text = Path(log).read_text(errors="replace")
         return name, code == 0 and " passed" in text, took
     elif kind == "script":
         cmd = [sys.executable] + shlex.split(target)
-        code, took = run(cmd, log, args.timeout)
+        code, took = run(cmd, log, args.timeout, args.seed)
         return name, code == 0, took
     else:
         Path(log).write_text(f"unknown kind {kind}\n")
@@ -98,8 +143,11 @@ def main():
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
     parser.add_argument("--sim", required=True, help="simulator command and common options")
     parser.add_argument("--random-start", default="", help="options for a random start state")
-    parser.add_argument("--variant", default="stream")
+    parser.add_argument("--variant", default="stream",
+                        help="variant, or several separated by commas")
     parser.add_argument("--test", default="")
+    parser.add_argument("--seed", type=int, default=1,
+                        help="seed of the bench's random timing and of the case noise")
     parser.add_argument("--out", default=str(ROOT / "build/tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -107,14 +155,26 @@ def main():
     args = parser.parse_args()
     ROOT = Path(args.root).resolve()
 
-    if args.variant != "stream":
-        print(f"variant {args.variant}: not built, so its tests cannot run")
+    variants = args.variant.split(",")
+    unknown = [name for name in variants if name not in VARIANTS]
+    if unknown or not variants:
+        print(f"unknown variant {' '.join(unknown)}, want {' or '.join(VARIANTS)}")
         print("0 passed, 1 failed")
         return 1
 
-    tests = read_table(Path(args.list))
+    try:
+        listed = read_tests(Path(args.list))
+    except ValueError as error:
+        print(error)
+        print("0 passed, 1 failed")
+        return 1
+    tests = [row for row in listed if row[2] in variants + ["-"]]
+
+    # A test named on its own runs in the variant of its row
     if args.test:
-        tests = [row for row in tests if row[0] == args.test]
+        tests = [row for row in listed if row[0] == args.test]
+        if not tests and args.test == RANDOM_TEST:
+            tests = [[RANDOM_TEST, "top", "stream", f"random:{args.seed}"]]
         if not tests:
             print(f"no test named {args.test}")
             print("0 passed, 1 failed")
@@ -122,6 +182,7 @@ def main():
     known = {row[0]: row[1] + (" " + row[2] if len(row) > 2 else "")
              for row in read_table(Path(args.known))} if Path(args.known).exists() else {}
 
+    print(f"seed {args.seed}", flush=True)
     out_dir = Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     env_path = str(Path(__file__).resolve().parent / "model")
@@ -129,7 +190,8 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, row[0], row[1], row[2], args, out_dir) for row in tests]
+        futures = [pool.submit(run_test, row[0], row[1], variants[0] if row[2] == "-" else row[2],
+                               row[3], args, out_dir) for row in tests]
         for future in concurrent.futures.as_completed(futures):
             name, ok, took = future.result()
             if ok:

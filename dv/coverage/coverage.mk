@@ -5,5 +5,5 @@ PYTHON ?= python3
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) dv/coverage/run.py --variant $(or $(VARIANT),stream) --seed $(SEED) \
+	$(PYTHON) dv/coverage/run.py --variant stream,pkt --seed $(SEED) \
 	    --jobs $(JOBS) --params "$(PARAMS_test)"

@@ -29,21 +29,26 @@ TARGET = 90.0
 # ==========================================================================
 # TEST LIST
 # ==========================================================================
-def read_table(path):
+def read_table(path, columns=3):
     rows = []
     for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
-            rows.append(line.split(None, 2))
+            rows.append(line.split(None, columns - 1))
     return rows
 
 
+def variant_define(variant):
+    return f"+define+IGZ_VARIANT_{variant.upper()}"
+
+
 class Build:
-    def __init__(self, name, top, file_lists, params=(), random_start=False):
+    def __init__(self, name, top, file_lists, params=(), random_start=False, defines=()):
         self.name = name
         self.top = top
         self.file_lists = file_lists
         self.params = list(params)
+        self.defines = list(defines)
         self.random_start = random_start
         self.dir = None
         self.ok = False
@@ -60,18 +65,23 @@ class Run:
         self.error = ""
         self.seconds = 0.0
         self.dat = None
+        self.variant = "stream"
 
 
-def collect(args):
+# Rows are name, kind, variant ("-" where no top is simulated) and target.
+def collect(args, variants):
     builds = {}
     runs = []
-    listed = read_table(Path(args.list)) if Path(args.list).exists() else []
+    listed = read_table(Path(args.list), 4) if Path(args.list).exists() else []
+    listed = [row + [""] * (4 - len(row)) for row in listed]
+    unknown = [f"{row[0]} names the unknown variant '{row[2]}'" for row in listed
+               if row[2] != "-" and row[2] not in ("stream", "pkt")]
 
     # Unit benches: every folder, named as in the list where listed
     unit_names = {}
     for row in listed:
-        if row[1] == "unit" and len(row) > 2:
-            unit_names[(ROOT / row[2].split()[0]).resolve()] = row[0]
+        if row[1] == "unit" and row[3]:
+            unit_names[(ROOT / row[3].split()[0]).resolve()] = row[0]
     folders = {path.resolve() for path in (ROOT / "dv/unit").glob("*/") if path.is_dir()}
     folders |= set(unit_names)
     for folder in sorted(folders):
@@ -80,30 +90,35 @@ def collect(args):
         builds[name] = build
         runs.append(Run(name, build))
 
-    # Top-level cases share one binary
-    variant_list = ROOT / f"rtl/igz_frb_{args.variant}.f"
-    top_rows = [row for row in listed if row[1] == "top"]
-    if top_rows:
-        top = Build("tb_top", "tb_top", [variant_list, ROOT / "dv/tb/files.f"],
-                    random_start=args.random_start)
-        builds[top.name] = top
-        for row in top_rows:
-            words = row[2].split() if len(row) > 2 else []
-            plusargs = [word for word in words if word.startswith("+")]
-            cases = [ROOT / word for word in words if not word.startswith("+")]
-            runs.append(Run(row[0], top, plusargs, cases[0] if cases else None))
+    # Top-level cases share one binary per variant
+    for variant in variants:
+        variant_list = ROOT / f"rtl/igz_frb_{variant}.f"
+        top_rows = [row for row in listed if row[1] == "top" and row[2] == variant]
+        if top_rows:
+            top = Build(f"tb_top_{variant}", "tb_top", [variant_list, ROOT / "dv/tb/files.f"],
+                        random_start=args.random_start, defines=[variant_define(variant)])
+            builds[top.name] = top
+            for row in top_rows:
+                words = row[3].split()
+                plusargs = [word for word in words if word.startswith("+")]
+                cases = [word for word in words if not word.startswith("+")]
+                run = Run(row[0], top, plusargs, cases[0] if cases else None)
+                run.variant = variant
+                runs.append(run)
 
-    # Full-design benches with a top of their own
-    for row in listed:
-        if row[1] == "system":
-            folder, _, top_name = (row[2] if len(row) > 2 else "").partition(":")
-            build = Build(row[0], top_name or "(none)", [variant_list, ROOT / folder / "files.f"])
-            builds[row[0]] = build
-            runs.append(Run(row[0], build))
+        # Full-design benches with a top of their own
+        for row in listed:
+            if row[1] == "system" and row[2] == variant:
+                folder, _, top_name = row[3].partition(":")
+                build = Build(row[0], top_name or "(none)",
+                              [variant_list, ROOT / folder / "files.f"],
+                              defines=[variant_define(variant)])
+                builds[row[0]] = build
+                runs.append(Run(row[0], build))
 
     others = [row[0] for row in listed if row[1] in ("pytest", "script")]
-    unknown = [f"{row[0]} has the unknown kind '{row[1]}'" for row in listed
-               if row[1] not in ("unit", "top", "system", "pytest", "script")]
+    unknown += [f"{row[0]} has the unknown kind '{row[1]}'" for row in listed
+                if row[1] not in ("unit", "top", "system", "pytest", "script")]
     unique = {}
     for run in runs:
         if run.name in unique:
@@ -163,6 +178,7 @@ def build_one(build, out_dir, jobs, timeout):
     if build.random_start:
         cmd += RANDOM_START_BUILD
     cmd += [f"-G{param}" for param in build.params]
+    cmd += build.defines
     for path in build.file_lists:
         cmd += ["-f", path.relative_to(ROOT)]
     code, _ = call(cmd, log, timeout)
@@ -191,15 +207,27 @@ def run_one(run, out_dir, seed, timeout):
     if run.case is not None:
         bundle = run_dir / "bundle"
         gen_log = out_dir / "logs" / f"{run.name}.gen.log"
-        code, took = call([sys.executable, "-m", "igz_model", "gen", "--case", run.case,
-                           "--out", bundle], gen_log, timeout)
+        if run.case.startswith("random:"):
+            source = ["--random", run.case.split(":", 1)[1]]
+        else:
+            source = ["--case", ROOT / run.case]
+        gen = [sys.executable, "-m", "igz_model", "gen"] + source + ["--seed", str(seed),
+                                                                    "--out", bundle]
+        if run.variant != "stream":
+            gen += ["--variant", run.variant]
+        code, took = call(gen, gen_log, timeout)
         if code != 0:
             log.write_text(gen_log.read_text(errors="replace") + "\ncase generation failed\n")
             run.error = "case generation failed: " + first_error(gen_log)
             run.seconds = took
             return run
         cmd.append(f"+CASE={bundle}")
-    cmd += run.plusargs
+    cmd += run.plusargs + [f"+SEED={seed}"]
+
+    # Bench settings of the bundle come after those of the list, which win
+    if run.case is not None and (bundle / "plusargs.txt").exists():
+        cmd += [line.strip() for line in (bundle / "plusargs.txt").read_text().splitlines()
+                if line.strip()]
 
     code, more = call(cmd, log, timeout, cwd=run_dir)
     run.seconds = took + more
@@ -390,7 +418,8 @@ def main():
     parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.txt"))
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
-    parser.add_argument("--variant", default="stream")
+    parser.add_argument("--variant", default="stream,pkt",
+                        help="variants whose tests are counted, separated by commas")
     parser.add_argument("--params", default="", help="parameters of the census build")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -413,16 +442,18 @@ def main():
             print("0 passed, 1 failed")
             return 1
 
-    builds, runs, others, unknown = collect(args)
+    variants = args.variant.split(",")
+    builds, runs, others, unknown = collect(args, variants)
     problems += unknown
     known = {row[0]: " ".join(row[1:]) for row in read_table(Path(args.known))} \
         if Path(args.known).exists() else {}
 
-    # Every line of the variant's RTL, counted or not, comes from a build of
+    # Every line of each variant's RTL, counted or not, comes from a build of
     # the bare top whose counts are thrown away.
-    census = Build("census", f"igz_frb_{args.variant}", [ROOT / f"rtl/igz_frb_{args.variant}.f"],
-                   params=args.params.split())
-    everything = list(builds.values()) + [census]
+    censuses = [Build(f"census_{variant}", f"igz_frb_{variant}",
+                      [ROOT / f"rtl/igz_frb_{variant}.f"], params=args.params.split())
+                for variant in variants]
+    everything = list(builds.values()) + censuses
 
     # BUILDS
     workers = max(1, min(len(everything), args.jobs // 2))
@@ -446,23 +477,26 @@ def main():
 
     census_points = {}
     points = {}
-    if census.ok:
-        census_dat = out_dir / "runs" / "census" / "coverage.dat"
-        census_dat.parent.mkdir(parents=True, exist_ok=True)
-        census_dat.unlink(missing_ok=True)
-        call([census.dir / f"V{census.top}", f"+verilator+coverage+file+{census_dat}"],
-             out_dir / "logs" / "census.log", args.timeout, cwd=census_dat.parent)
-        if census_dat.exists():
-            try:
-                census_points = parse_dat(census_dat)
-            except ValueError as error:
+    for census in censuses:
+        if census.ok:
+            census_dat = out_dir / "runs" / census.name / "coverage.dat"
+            census_dat.parent.mkdir(parents=True, exist_ok=True)
+            census_dat.unlink(missing_ok=True)
+            call([census.dir / f"V{census.top}", f"+verilator+coverage+file+{census_dat}"],
+                 out_dir / "logs" / f"{census.name}.log", args.timeout, cwd=census_dat.parent)
+            if census_dat.exists():
+                try:
+                    for key, (count, lines) in parse_dat(census_dat).items():
+                        old_count, old_lines = census_points.get(key, (0, set()))
+                        census_points[key] = (old_count + count, old_lines | lines)
+                except ValueError as error:
+                    census.ok = False
+                    census.error = str(error)
+            else:
                 census.ok = False
-                census.error = str(error)
-        else:
-            census.ok = False
-            census.error = "the census binary wrote no coverage data"
-    if not census.ok:
-        problems.append(f"census build of igz_frb_{args.variant}: {census.error}")
+                census.error = "the census binary wrote no coverage data"
+        if not census.ok:
+            problems.append(f"census build of {census.top}: {census.error}")
 
     # MERGE
     merged = out_dir / "merged.dat"
@@ -510,16 +544,17 @@ def main():
     for name in others:
         print(f"not a bench, not run here: {name}")
     variant_files = set()
-    variant_list = ROOT / f"rtl/igz_frb_{args.variant}.f"
-    if variant_list.exists():
-        variant_files = {line.strip() for line in variant_list.read_text().splitlines()}
+    for variant in variants:
+        variant_list = ROOT / f"rtl/igz_frb_{variant}.f"
+        if variant_list.exists():
+            variant_files |= {line.strip() for line in variant_list.read_text().splitlines()}
     unbuilt = []
     for name, entry in sorted(per_file.items()):
         if entry["lines"] or entry["branches"]:
             continue
         if name not in variant_files:
-            print(f"not counted, outside the {args.variant} build: {name}")
-        elif census.ok:
+            print(f"not counted, outside the {' and '.join(variants)} builds: {name}")
+        elif all(census.ok for census in censuses):
             print(f"not counted, no procedural code: {name}")
         else:
             unbuilt.append(Path(name).name)

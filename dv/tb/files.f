@@ -1,6 +1,7 @@
 +incdir+dv/tests/regs
 dv/tb/igz_tb_pkg.sv
 dv/tb/igz_tb_spec_src.sv
+dv/tb/igz_tb_frame_src.sv
 dv/tb/igz_tb_axil_master.sv
 dv/tb/igz_tb_cand_sink.sv
 dv/tb/igz_tb_scoreboard.sv

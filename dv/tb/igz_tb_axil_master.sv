@@ -30,6 +30,10 @@ module igz_tb_axil_master (
   longint cycle;
   longint write_taken_cycle = 0;  // cycle in which the later of AW and W was taken
   longint read_taken_cycle = 0;  // cycle in which AR was taken
+  longint aw_taken_cycle = 0;
+  longint w_taken_cycle = 0;
+  longint b_taken_cycle = 0;
+  longint r_taken_cycle = 0;
   int     errors = 0;
 
   initial begin
@@ -60,7 +64,9 @@ module igz_tb_axil_master (
   endtask
 
   // Tasks start and end on a falling edge and drive with blocking
-  // assignments there, as in the spectrum source.
+  // assignments there, as in the spectrum source. A beat offered at the
+  // falling edge where cycle is C and taken at once is recorded as taken in
+  // cycle C.
 
   task automatic quiet();
     o_awvalid = 1'b0;
@@ -79,6 +85,7 @@ module igz_tb_axil_master (
     o_awaddr  = addr;
     o_awprot  = 3'($urandom());
     do @(posedge i_clk); while (i_awready !== 1'b1);
+    aw_taken_cycle = cycle;
     if (cycle > write_taken_cycle) write_taken_cycle = cycle;
     @(negedge i_clk);
     o_awvalid = 1'b0;
@@ -90,6 +97,7 @@ module igz_tb_axil_master (
     o_wdata  = data;
     o_wstrb  = strb;
     do @(posedge i_clk); while (i_wready !== 1'b1);
+    w_taken_cycle = cycle;
     if (cycle > write_taken_cycle) write_taken_cycle = cycle;
     @(negedge i_clk);
     o_wvalid = 1'b0;
@@ -99,6 +107,7 @@ module igz_tb_axil_master (
     repeat ($urandom_range(resp_delay_max)) @(negedge i_clk);
     o_bready = 1'b1;
     do @(posedge i_clk); while (i_bvalid !== 1'b1);
+    b_taken_cycle = cycle;
     resp = i_bresp;
     @(negedge i_clk);
     o_bready = 1'b0;
@@ -122,7 +131,8 @@ module igz_tb_axil_master (
     write_skew(addr, data, 4'hF, 0, resp);
   endtask
 
-  task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task automatic send_ar(input logic [11:0] addr, input int delay);
+    repeat (delay) @(negedge i_clk);
     o_arvalid = 1'b1;
     o_araddr  = addr;
     o_arprot  = 3'($urandom());
@@ -130,13 +140,22 @@ module igz_tb_axil_master (
     read_taken_cycle = cycle;
     @(negedge i_clk);
     o_arvalid = 1'b0;
+  endtask
+
+  task automatic take_r(output logic [31:0] data, output logic [1:0] resp);
     repeat ($urandom_range(resp_delay_max)) @(negedge i_clk);
     o_rready = 1'b1;
     do @(posedge i_clk); while (i_rvalid !== 1'b1);
+    r_taken_cycle = cycle;
     data = i_rdata;
     resp = i_rresp;
     @(negedge i_clk);
     o_rready = 1'b0;
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    send_ar(addr, 0);
+    take_r(data, resp);
   endtask
 
   // Checked forms, an error for any response but OKAY

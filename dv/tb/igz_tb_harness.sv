@@ -1,4 +1,4 @@
-// Stream top with its clock, reset, bus models and port checks, shared by the top-level benches.
+// Top of either variant with its clock, reset, bus models and port checks, shared by the benches.
 module igz_tb_harness #(
     parameter int unsigned NCHAN   = 32,
     parameter int unsigned NDM_MAX = 64
@@ -9,15 +9,29 @@ module igz_tb_harness #(
   // ==========================================================================
   // CLOCK, RESET AND DUT
   // ==========================================================================
-  logic        clk = 1'b0;
-  logic        rst_n;
-  logic        check_en;
+  logic clk = 1'b0;
+  logic rst_n;
+  logic check_en;
 
+`ifdef IGZ_VARIANT_PKT
+  logic        frame_tvalid;
+  logic        frame_tready;
+  logic [63:0] frame_tdata;
+  logic [ 7:0] frame_tkeep;
+  logic        frame_tlast;
+  logic        frame_tuser;
+`else
   logic        spec_tvalid;
   logic        spec_tready;
   logic [63:0] spec_tdata;
   logic        spec_tlast;
   logic [47:0] spec_tuser;
+`endif
+
+  // Input handshake of whichever variant is built
+  logic        in_tvalid;
+  logic        in_tready;
+  logic        in_tlast;
 
   logic        awvalid;
   logic        awready;
@@ -65,6 +79,54 @@ module igz_tb_harness #(
     rst_n = 1'b1;
   endtask
 
+`ifdef IGZ_VARIANT_PKT
+  assign in_tvalid = frame_tvalid;
+  assign in_tready = frame_tready;
+  assign in_tlast  = frame_tlast;
+
+  igz_frb_pkt #(
+      .NCHAN  (NCHAN),
+      .NDM_MAX(NDM_MAX)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_axil_awvalid(awvalid),
+      .o_axil_awready(awready),
+      .i_axil_awaddr (awaddr),
+      .i_axil_awprot (awprot),
+      .i_axil_wvalid (wvalid),
+      .o_axil_wready (wready),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .o_axil_bvalid (bvalid),
+      .i_axil_bready (bready),
+      .o_axil_bresp  (bresp),
+      .i_axil_arvalid(arvalid),
+      .o_axil_arready(arready),
+      .i_axil_araddr (araddr),
+      .i_axil_arprot (arprot),
+      .o_axil_rvalid (rvalid),
+      .i_axil_rready (rready),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
+      .o_irq         (irq),
+      .i_frame_tvalid(frame_tvalid),
+      .o_frame_tready(frame_tready),
+      .i_frame_tdata (frame_tdata),
+      .i_frame_tkeep (frame_tkeep),
+      .i_frame_tlast (frame_tlast),
+      .i_frame_tuser (frame_tuser),
+      .o_cand_tvalid (cand_tvalid),
+      .i_cand_tready (cand_tready),
+      .o_cand_tdata  (cand_tdata),
+      .o_cand_tlast  (cand_tlast),
+      .o_trig        (trig)
+  );
+`else
+  assign in_tvalid = spec_tvalid;
+  assign in_tready = spec_tready;
+  assign in_tlast  = spec_tlast;
+
   igz_frb_stream #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX)
@@ -102,10 +164,22 @@ module igz_tb_harness #(
       .o_cand_tlast  (cand_tlast),
       .o_trig        (trig)
   );
+`endif
 
   // ==========================================================================
   // BUS-FUNCTIONAL MODELS AND CHECKERS
   // ==========================================================================
+`ifdef IGZ_VARIANT_PKT
+  igz_tb_frame_src u_src (
+      .i_clk   (clk),
+      .o_tvalid(frame_tvalid),
+      .i_tready(frame_tready),
+      .o_tdata (frame_tdata),
+      .o_tkeep (frame_tkeep),
+      .o_tlast (frame_tlast),
+      .o_tuser (frame_tuser)
+  );
+`else
   igz_tb_spec_src u_src (
       .i_clk   (clk),
       .o_tvalid(spec_tvalid),
@@ -114,6 +188,7 @@ module igz_tb_harness #(
       .o_tlast (spec_tlast),
       .o_tuser (spec_tuser)
   );
+`endif
 
   igz_tb_axil_master u_axil (
       .i_clk    (clk),
@@ -143,12 +218,20 @@ module igz_tb_harness #(
       .o_tready(cand_tready)
   );
 
-  igz_tb_port_checks u_checks (
+`ifdef IGZ_VARIANT_PKT
+  localparam bit FRAME_INPUT = 1'b1;
+`else
+  localparam bit FRAME_INPUT = 1'b0;
+`endif
+
+  igz_tb_port_checks #(
+      .FRAME_INPUT(FRAME_INPUT)
+  ) u_checks (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_check_en   (check_en),
-      .i_spec_tvalid(spec_tvalid),
-      .i_spec_tready(spec_tready),
+      .i_in_tvalid  (in_tvalid),
+      .i_in_tready  (in_tready),
       .i_cand_tvalid(cand_tvalid),
       .i_cand_tready(cand_tready),
       .i_cand_tdata (cand_tdata),

@@ -12,10 +12,13 @@ package igz_tb_pkg;
     logic [31:0] mask;      // reads only
   } reg_op_t;
 
+  // One input beat of either variant. A frame beat carries its MAC error in
+  // bit 0 of user, and a spectrum beat has every keep bit set.
   typedef struct {
     int          idle;  // idle cycles ahead of the beat
     logic        last;
     logic [47:0] user;
+    logic [7:0]  keep;
     logic [63:0] data;
   } beat_t;
 
@@ -32,6 +35,7 @@ package igz_tb_pkg;
   typedef struct {
     int          index;
     logic [31:0] value;
+    logic [31:0] high;   // equal to value unless the line gives a range
   } counter_t;
 
   typedef struct {
@@ -45,6 +49,8 @@ package igz_tb_pkg;
     longint stall_cycles;
     longint max_cycles;    // optional, 0 when absent
     bit     restart;       // optional, source numbering restarts in the case
+    int     reset_beat;    // optional, reset is applied before offering this beat
+    int     reset_cycles;  // length of that reset, 0 for none
   } meta_t;
 
   typedef reg_op_t reg_op_q_t[$];
@@ -142,7 +148,8 @@ package igz_tb_pkg;
       end
       number = 0;
       if (fields[0] inside {"nchan", "ndm_max", "period", "drain", "sink_stall", "stall_from",
-                            "stall_cycles", "max_cycles", "restart"} &&
+                            "stall_cycles", "max_cycles", "restart", "reset_beat",
+                            "reset_cycles"} &&
           !parse_dec(
               fields[1], number
           ))
@@ -169,6 +176,8 @@ package igz_tb_pkg;
         "stall_cycles": meta.stall_cycles = number;
         "max_cycles": meta.max_cycles = number;
         "restart": meta.restart = (number != 0);
+        "reset_beat": meta.reset_beat = int'(number);
+        "reset_cycles": meta.reset_cycles = int'(number);
         default: ;
       endcase
     end
@@ -235,9 +244,63 @@ package igz_tb_pkg;
               fields[3], data
           ))
         $fatal(1, "input.txt: cannot parse '%s'", line);
-      beats.push_back('{int'(idle), last[0], user[47:0], data});
+      beats.push_back('{int'(idle), last[0], user[47:0], 8'hFF, data});
     end
     $fclose(fd);
+  endfunction
+
+  // frames.txt: IDLE TLAST TUSER TKEEP TDATA
+  function automatic void read_frames(string dir, ref beat_q_t beats);
+    int fd;
+    string line;
+    string fields[$];
+    longint idle;
+    logic [63:0] last;
+    logic [63:0] user;
+    logic [63:0] keep;
+    logic [63:0] data;
+    fd = open_case_file(dir, "frames.txt");
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() != 5 || !parse_dec(
+              fields[0], idle
+          ) || idle < 0 || !parse_hex(
+              fields[1], last
+          ) || last > 1 || !parse_hex(
+              fields[2], user
+          ) || user > 1 || !parse_hex(
+              fields[3], keep
+          ) || keep > 8'hFF || !parse_hex(
+              fields[4], data
+          ))
+        $fatal(1, "frames.txt: cannot parse '%s'", line);
+      beats.push_back('{int'(idle), last[0], user[47:0], keep[7:0], data});
+    end
+    $fclose(fd);
+  endfunction
+
+  // Sequence number of the frame that starts at beats[first], taken only from
+  // a frame that is long enough, has no MAC error and carries IPv4 and the
+  // payload magic. Bytes 52 to 57 hold its low 48 bits, most significant first.
+  function automatic bit frame_sequence(ref beat_q_t beats, input int first,
+                                        output logic [47:0] count);
+    byte unsigned frame[$];
+    int index;
+    count = 0;
+    index = first;
+    while (index < beats.size()) begin
+      for (int lane = 0; lane < 8; lane++) frame.push_back(beats[index].data[8*lane+:8]);
+      if (beats[index].last) break;
+      index++;
+    end
+    if (index >= beats.size() || frame.size() < 58 || beats[index].user[0]) return 0;
+    if ({frame[12], frame[13]} != 16'h0800 || {frame[42], frame[43], frame[44], frame[45]} !=
+        32'h4947_5A50)
+      return 0;
+    for (int i = 52; i < 58; i++) count = {count[39:0], frame[i]};
+    return 1;
   endfunction
 
   function automatic void read_records(string dir, ref record_q_t records);
@@ -280,24 +343,30 @@ package igz_tb_pkg;
     $fclose(fd);
   endfunction
 
+  // INDEX VALUE, or INDEX LOW HIGH where the model bounds a count that
+  // depends on timing it does not follow
   function automatic void read_counters(string dir, ref counter_q_t counters);
     int fd;
     string line;
     string fields[$];
     longint index;
     logic [63:0] value;
+    logic [63:0] high;
     fd = open_case_file(dir, "counters.txt");
     while (next_line(
         fd, line
     )) begin
       split(line, fields);
-      if (fields.size() != 2 || !parse_dec(
+      if (fields.size() == 2) fields.push_back(fields[1]);
+      if (fields.size() != 3 || !parse_dec(
               fields[0], index
           ) || index < 0 || index > 63 || !parse_hex(
               fields[1], value
-          ) || value >= 64'h1_0000_0000)
+          ) || !parse_hex(
+              fields[2], high
+          ) || high >= 64'h1_0000_0000 || value > high)
         $fatal(1, "counters.txt: cannot parse '%s'", line);
-      counters.push_back('{int'(index), value[31:0]});
+      counters.push_back('{int'(index), value[31:0], high[31:0]});
     end
     $fclose(fd);
   endfunction

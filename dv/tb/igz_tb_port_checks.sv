@@ -1,10 +1,12 @@
 // Protocol and reset rules seen at the ports of the top.
-module igz_tb_port_checks (
+module igz_tb_port_checks #(
+    parameter bit FRAME_INPUT = 1'b0  // packet variant, whose input cannot be stalled
+) (
     input logic        i_clk,
     input logic        i_rst_n,
     input logic        i_check_en,     // low until the first reset has been applied
-    input logic        i_spec_tvalid,
-    input logic        i_spec_tready,
+    input logic        i_in_tvalid,    // spectrum or frame input
+    input logic        i_in_tready,
     input logic        i_cand_tvalid,
     input logic        i_cand_tready,
     input logic [63:0] i_cand_tdata,
@@ -40,12 +42,23 @@ module igz_tb_port_checks (
   // ==========================================================================
   // RESET
   // ==========================================================================
-  // Ready is checked in the first reset cycle too, because a transfer taken
-  // at the edge that applies reset would be lost.
+  // Reset is synchronous and the readies come from registers, so they fall at
+  // the first edge of reset and rise in the second cycle after it.
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_check_en)
-    !i_rst_n |-> !i_spec_tready && !i_awready && !i_wready && !i_arready)
-  else fail("a ready output is high while reset is low");
+    !i_rst_n ##1 !i_rst_n |-> !i_in_tready && !i_awready && !i_wready && !i_arready)
+  else
+    fail($sformatf(
+         "a ready output is high in reset (input, aw, w, ar: %b)",
+         $sampled(
+             {i_in_tready, i_awready, i_wready, i_arready}
+         )
+         ));
+
+  a_none_taken_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_check_en)
+    !i_rst_n ##1 i_rst_n |-> !i_in_tready && !i_awready && !i_wready && !i_arready)
+  else fail("a ready output is high in the first cycle after reset");
 
   a_outputs_low_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_check_en)
@@ -55,7 +68,7 @@ module igz_tb_port_checks (
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_check_en) i_rst_n |-> !$isunknown(
       {
-        i_spec_tready,
+        i_in_tready,
         i_cand_tvalid,
         i_awready,
         i_wready,
@@ -67,6 +80,23 @@ module igz_tb_port_checks (
       }
   ))
   else fail("a control output is unknown out of reset");
+
+  // The frame input also stays low in the first cycle after reset, and is
+  // high at every other time because a MAC cannot be held off.
+  if (FRAME_INPUT) begin : g_frame_ready
+    a_frame_ready_late :
+    assert property (@(posedge i_clk) disable iff (!i_check_en) $rose(i_rst_n) |-> !i_in_tready)
+    else fail("o_frame_tready high in the first cycle after reset");
+
+    a_frame_ready_high :
+    assert property (@(posedge i_clk) disable iff (!i_check_en) i_rst_n && $past(
+        i_rst_n
+    ) |-> i_in_tready)
+    else fail("o_frame_tready low out of reset");
+
+    c_frame_first_cycle :
+    cover property (@(posedge i_clk) disable iff (!i_check_en) $rose(i_rst_n) && i_in_tvalid);
+  end
 
   // ==========================================================================
   // HANDSHAKES
@@ -125,8 +155,8 @@ module igz_tb_port_checks (
   cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
     i_cand_tvalid && !i_cand_tready);
 
-  c_spec_backpressure :
+  c_input_backpressure :
   cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
-    i_spec_tvalid && !i_spec_tready);
+    i_in_tvalid && !i_in_tready);
 
 endmodule

@@ -1,4 +1,4 @@
-// Top-level testbench of the stream variant.
+// Top-level testbench of both variants.
 module tb_top
   import igz_pkg::*;
   import igz_tb_pkg::*;
@@ -25,9 +25,9 @@ module tb_top
   igz_tb_scoreboard u_sb (
       .i_clk        (u_harness.clk),
       .i_rst_n      (u_harness.rst_n),
-      .i_spec_tvalid(u_harness.spec_tvalid),
-      .i_spec_tready(u_harness.spec_tready),
-      .i_spec_tlast (u_harness.spec_tlast),
+      .i_spec_tvalid(u_harness.in_tvalid),
+      .i_spec_tready(u_harness.in_tready),
+      .i_spec_tlast (u_harness.in_tlast),
       .i_cand_tvalid(u_harness.cand_tvalid),
       .i_cand_tready(u_harness.cand_tready),
       .i_cand_tdata (u_harness.cand_tdata),
@@ -74,11 +74,48 @@ module tb_top
   endfunction
 
   // ==========================================================================
+  // INPUT VARIANT
+  // ==========================================================================
+`ifdef IGZ_VARIANT_PKT
+  localparam string VARIANT = "pkt";
+`else
+  localparam string VARIANT = "stream";
+`endif
+
+  task automatic send_input_beat(input beat_t beat);
+`ifdef IGZ_VARIANT_PKT
+    u_harness.u_src.send_beat(beat.data, beat.keep, beat.last, beat.user[0]);
+`else
+    u_harness.u_src.send_beat(beat.data, beat.last, beat.user);
+`endif
+  endtask
+
+  // Counters raised by the one-beat input of first_cycle_access. A runt
+  // frame counts as a frame and a length drop, a lone beat as a short spectrum.
+  function automatic bit first_access_counts(int index);
+`ifdef IGZ_VARIANT_PKT
+    return index inside {CNT_PKT_FRAMES, CNT_PKT_LENGTH};
+`else
+    return index == CNT_FE_SHORT;
+`endif
+  endfunction
+
+  // Counter carried by the spectrum or frame that starts at beats[first]
+  function automatic bit input_count(int first, output logic [47:0] count);
+`ifdef IGZ_VARIANT_PKT
+    return frame_sequence(beats, first, count);
+`else
+    count = beats[first].user;
+    return 1;
+`endif
+  endfunction
+
+  // ==========================================================================
   // RESET
   // ==========================================================================
   // Called in the cycle that follows reset: offer a write, a read and a
-  // one-beat spectrum at once. The spectrum is short, so it is counted in
-  // FE_SHORT and leaves the sequence state alone.
+  // one-beat input at once. A one-beat spectrum is short and a one-beat
+  // frame is a runt, so either is dropped and leaves the sequence state alone.
   task automatic first_cycle_access();
     logic [ 1:0] write_resp;
     logic [ 1:0] read_resp;
@@ -86,7 +123,8 @@ module tb_top
     fork
       u_harness.u_axil.write(REG_FE_DST_PORT, FIRST_ACCESS_PORT, write_resp);
       u_harness.u_axil.read(REG_ID, id, read_resp);
-      u_harness.u_src.send_beat({$urandom(), $urandom()}, 1'b1, 48'h0);
+      send_input_beat(
+          '{idle: 0, last: 1'b1, user: '0, keep: 8'hFF, data: {$urandom(), $urandom()}});
     join
     if (write_resp !== RESP_OKAY)
       fail($sformatf("first write after reset: response %0d", write_resp));
@@ -123,7 +161,7 @@ module tb_top
     expect_reg(REG_PLAN_SK, 32'h0000_0008, '1);
     expect_reg(REG_PLAN_SK_BOUNDS, 32'hFFFF_0000, '1);
     expect_reg(REG_PLAN_RFI, 0, '1);
-    expect_reg(REG_PLAN_SNR, 32'h0004_0800, '1);
+    expect_reg(REG_PLAN_SNR, 32'h0604_0800, '1);
     expect_reg(REG_PLAN_SNR_FLOOR, 1, '1);
     expect_reg(REG_PLAN_CLUS, 32'h0004_0008, '1);
     expect_reg(REG_PLAN_SPAN, 256, '1);
@@ -140,7 +178,7 @@ module tb_top
     expect_reg(REG_FE_DST_PORT, FIRST_ACCESS_PORT, '1);
     for (int index = 0; index < NCNT; index++) begin
       if (index == CNT_CYCLES) continue;
-      expect_reg(REG_CNT_BASE + 12'(4 * index), index == CNT_FE_SHORT ? 1 : 0, '1);
+      expect_reg(REG_CNT_BASE + 12'(4 * index), first_access_counts(index) ? 1 : 0, '1);
     end
   endtask
 
@@ -148,7 +186,8 @@ module tb_top
   task automatic restore_after_first_access();
     u_harness.u_axil.write_ok(REG_FE_DST_PORT, 0);
     u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
-    expect_reg(REG_CNT_BASE + 12'(4 * CNT_FE_SHORT), 0, '1);
+    for (int index = 0; index < NCNT; index++)
+      if (first_access_counts(index)) expect_reg(REG_CNT_BASE + 12'(4 * index), 0, '1);
   endtask
 
   // ==========================================================================
@@ -159,14 +198,15 @@ module tb_top
   function automatic bit numbering_restarts();
     bit first_beat;
     bit have_count;
+    logic [47:0] count;
     logic [47:0] highest;
     first_beat = 1;
     have_count = 0;
     highest    = 0;
     foreach (beats[i]) begin
-      if (first_beat) begin
-        if (have_count && beats[i].user + 48'd8 < highest) return 1;
-        if (!have_count || beats[i].user > highest) highest = beats[i].user;
+      if (first_beat && input_count(i, count)) begin
+        if (have_count && count + 48'd8 < highest) return 1;
+        if (!have_count || count > highest) highest = count;
         have_count = 1;
       end
       first_beat = beats[i].last;
@@ -177,19 +217,24 @@ module tb_top
   task automatic load_case();
     longint budget;
     read_meta(case_dir, meta);
-    if (meta.nchan != NCHAN || meta.ndm_max != NDM_MAX || meta.variant != "stream")
+    if (meta.nchan != NCHAN || meta.ndm_max != NDM_MAX || meta.variant != VARIANT)
       $fatal(
           1,
-          "case %s is for %s %0d/%0d, bench is stream %0d/%0d",
+          "case %s is for %s %0d/%0d, bench is %s %0d/%0d",
           case_dir,
           meta.variant,
           meta.nchan,
           meta.ndm_max,
+          VARIANT,
           NCHAN,
           NDM_MAX
       );
     read_regs(case_dir, reg_ops);
+`ifdef IGZ_VARIANT_PKT
+    read_frames(case_dir, beats);
+`else
     read_input(case_dir, beats);
+`endif
     read_records(case_dir, records);
     read_triggers(case_dir, triggers);
     read_counters(case_dir, counters);
@@ -201,7 +246,9 @@ module tb_top
     if (!meta.restart) meta.restart = numbering_restarts();
     if (meta.restart) $display("note: source numbering restarts, record order check off");
 
-    budget = meta.drain + meta.stall_cycles + 64 * reg_ops.size() + 1000;
+    if (meta.reset_cycles > 0 && (meta.reset_beat < 0 || meta.reset_beat >= beats.size()))
+      $fatal(1, "meta.txt: reset_beat %0d is outside the input", meta.reset_beat);
+    budget = meta.drain + meta.stall_cycles + meta.reset_cycles + 64 * reg_ops.size() + 1000;
     foreach (beats[i]) budget += longint'(beats[i].idle) + 1 + gap_max * gap_pct / 100;
     if (meta.max_cycles > 0) budget = meta.max_cycles;
     cycle_limit = 2 * budget + 20_000;
@@ -263,7 +310,10 @@ module tb_top
         u_harness.u_src.wait_cycles(longint'(idle));
         if (spectrum_start) wait (program_ord > spectra_sent);
       join
-      u_harness.u_src.send_beat(beats[i].data, beats[i].last, beats[i].user);
+      // A reset inside the input clears the settings too, and regs.txt makes
+      // them again after the first frame that follows it.
+      if (meta.reset_cycles > 0 && i == meta.reset_beat) u_harness.apply_reset(meta.reset_cycles);
+      send_input_beat(beats[i]);
       spectrum_start = beats[i].last;
       if (beats[i].last) spectra_sent++;
     end
@@ -274,24 +324,32 @@ module tb_top
   task automatic check_counters();
     logic [31:0] value;
     logic [31:0] expected;
+    logic [31:0] highest;
     logic [1:0] resp;
     bit fifo_drop_listed;
     fifo_drop_listed = 0;
     foreach (counters[i]) if (counters[i].index == CNT_CL_FIFO_DROP) fifo_drop_listed = 1;
-    if (meta.sink_stall && !fifo_drop_listed) counters.push_back('{CNT_CL_FIFO_DROP, 0});
+    if (meta.sink_stall && !fifo_drop_listed) counters.push_back('{CNT_CL_FIFO_DROP, 0, 0});
     foreach (counters[i]) begin
       expected = counters[i].value;
-      if (meta.sink_stall && counters[i].index == CNT_CL_FIFO_DROP)
+      highest  = counters[i].high;
+      if (meta.sink_stall && counters[i].index == CNT_CL_FIFO_DROP) begin
         expected += u_sb.records_dropped;
-      if (meta.sink_stall && counters[i].index == CNT_CL_RECORDS) expected -= u_sb.records_dropped;
+        highest += u_sb.records_dropped;
+      end
+      if (meta.sink_stall && counters[i].index == CNT_CL_RECORDS) begin
+        expected -= u_sb.records_dropped;
+        highest -= u_sb.records_dropped;
+      end
       u_harness.u_axil.read(REG_CNT_BASE + 12'(4 * counters[i].index), value, resp);
-      if (resp !== RESP_OKAY || value !== expected)
+      if (resp !== RESP_OKAY || $isunknown(value) || value < expected || value > highest)
         fail($sformatf(
-             "counter %0d = 0x%08h (response %0d), expected 0x%08h",
+             "counter %0d = 0x%08h (response %0d), expected 0x%08h%s",
              counters[i].index,
              value,
              resp,
-             expected
+             expected,
+             highest == expected ? "" : $sformatf(" to 0x%08h", highest)
              ));
     end
   endtask
@@ -309,8 +367,9 @@ module tb_top
     u_harness.u_src.wait_cycles(meta.drain);
     u_sb.final_check();
     check_counters();
-    $display("case %s: %0d spectra, %0d records seen, %0d dropped, %0d triggers", case_dir,
-             spectra_sent, u_sb.records_seen, u_sb.records_dropped, u_sb.triggers_seen);
+    $display("case %s: cycle %0d, %0d spectra, %0d records seen, %0d dropped, %0d triggers",
+             case_dir, cycle, spectra_sent, u_sb.records_seen, u_sb.records_dropped,
+             u_sb.triggers_seen);
   endtask
 
   // Reset in mid-case, then the whole case again from the start. The model
@@ -362,7 +421,8 @@ module tb_top
     if (gap_max < 1) gap_pct = 0;
     u_harness.u_sink.set_ready(sink_pct, int'(seed) ^ 32'h5EED);
     u_harness.u_axil.set_resp_delay(resp_delay);
-    $display("test %s, case '%s', seed %0d, sink ready %0d%%", test_name, case_dir, seed, sink_pct);
+    $display("test %s, case '%s', seed %0d, sink ready %0d%%, gaps %0d%% up to %0d, AXI delay %0d",
+             test_name, case_dir, seed, sink_pct, gap_pct, gap_max, resp_delay);
 
     case (test_name)
       "case": begin

@@ -2,7 +2,7 @@ import argparse
 import sys
 from pathlib import Path
 
-from .gen import generate, load_case
+from .gen import generate, load_case, mix_seed
 
 
 def main(argv=None):
@@ -10,8 +10,12 @@ def main(argv=None):
     sub = parser.add_subparsers(dest="command", required=True)
 
     gen = sub.add_parser("gen", help="write a stimulus and expected-results bundle from a case")
-    gen.add_argument("--case", required=True, nargs="+", help="case JSON files")
+    source = gen.add_mutually_exclusive_group(required=True)
+    source.add_argument("--case", nargs="+", help="case JSON files")
+    source.add_argument("--random", type=int, metavar="N", help="constrained-random case drawn from seed N")
     gen.add_argument("--out", required=True, help="bundle folder, or parent folder with several cases")
+    gen.add_argument("--variant", choices=("stream", "pkt"), default="stream", help="input of the top")
+    gen.add_argument("--seed", type=int, default=1, help="run seed, mixed into each case seed unless 1")
 
     snr = sub.add_parser("snr-target", help="model S/N against the float matched filter")
     snr.add_argument("--pulses", type=int, default=200)
@@ -21,16 +25,25 @@ def main(argv=None):
     rfi.add_argument("--pulses", type=int, default=100)
     rfi.add_argument("--spectra", type=int, default=50000)
     rfi.add_argument("--seed", type=int, default=11)
+    rfi.add_argument("--no-packet", action="store_true", help="leave out the packet variant's part")
 
     args = parser.parse_args(argv)
     if args.command == "gen":
         status = 0
-        for path in args.case:
-            case = load_case(path)
+        if args.random is not None:
+            from .randcase import random_case
+
+            cases = [random_case(args.random)]
+        else:
+            cases = [load_case(path) for path in args.case]
+        for case in cases:
             out = Path(args.out)
-            if len(args.case) > 1:
+            if len(cases) > 1:
                 out = out / case["name"]
-            builder, meta = generate(case, out)
+            case_seed = case.get("seed", 1)
+            case["seed"] = mix_seed(case_seed, args.seed)
+            print(f"{case['name']}: case seed {case_seed}, run seed {args.seed}, noise seed {case['seed']}")
+            builder, meta = generate(case, out, args.variant)
             print(
                 f"{case['name']}: {meta['spectra']} spectra, {meta['records']} records, "
                 f"{meta['triggers']} triggers, drain {meta['drain']} -> {out}"
@@ -46,7 +59,7 @@ def main(argv=None):
     if args.command == "rfi-target":
         from .targets import rfi_target
 
-        return rfi_target(args.pulses, args.spectra, args.seed)
+        return rfi_target(args.pulses, args.spectra, args.seed, packet=not args.no_packet)
     return 2
 
 

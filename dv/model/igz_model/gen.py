@@ -8,6 +8,7 @@ import numpy as np
 
 from . import params as P
 from .model import RegOp, run
+from .packet import HEADER_BYTES, SLOTS, insert_frames, numbering_restarts, packet_beats, split_at_reset
 from .stimulus import Band, Pulse, Sky, beats_of, coef_words, cold_plasma_coef, dm_step_for
 
 DEFAULT_PLAN = {
@@ -27,6 +28,7 @@ DEFAULT_PLAN = {
     "impulse_thresh": 2.0,
     "snr_thr": 8.0,
     "snr_warm": 4,
+    "snr_rate": 6,
     "snr_floor": 1,
     "w": 8,
     "dmwin": 4,
@@ -37,6 +39,14 @@ DEFAULT_PLAN = {
 }
 
 SWEEP_MARGIN = 4000  # cycles the bench waits beyond the last model activity
+SLOT_MARGIN = 12  # highest slot use a packet case may reach unless it expects PKT_FULL
+
+
+def mix_seed(case_seed, run_seed):
+    """Noise seed of a case: its own seed for run seed 1, else both mixed."""
+    if run_seed == 1:
+        return case_seed
+    return int(np.random.SeedSequence([case_seed, run_seed]).generate_state(1)[0])
 
 
 def fixed(value, frac, width):
@@ -60,7 +70,7 @@ def plan_registers(plan, nchan):
             P.REG_PLAN_RFI,
             int(plan["zerodm"]) | int(plan["impulse"]) << 1 | fixed(plan["impulse_thresh"], 4, 8) << 8,
         ),
-        (P.REG_PLAN_SNR, fixed(plan["snr_thr"], 8, 16) | plan["snr_warm"] << 16),
+        (P.REG_PLAN_SNR, fixed(plan["snr_thr"], 8, 16) | plan["snr_warm"] << 16 | plan["snr_rate"] << 24),
         (P.REG_PLAN_SNR_FLOOR, plan["snr_floor"]),
         (P.REG_PLAN_CLUS, plan["w"] | plan["dmwin"] << 16),
         (P.REG_PLAN_SPAN, plan["span_max"]),
@@ -82,8 +92,13 @@ class Schedule:
 
 
 class CaseBuilder:
-    def __init__(self, case):
+    def __init__(self, case, variant="stream"):
+        if case.get("variant", variant) != variant:
+            raise ValueError(f"case {case.get('name')} is for the {case['variant']} variant only")
         self.case = case
+        self.variant = variant
+        self.ordinal_offset = 0
+        self.reset_beat = None
         self.name = case.get("name", "case")
         self.nchan, self.ndm_max = P.BUILDS[case.get("build", "test")]
         self.rng = np.random.default_rng(case.get("seed", 1))
@@ -180,6 +195,8 @@ class CaseBuilder:
         for err in case.get("errors", []):
             at = err["at"]
             kind = err["kind"]
+            if self.variant == "pkt" and kind in ("short", "long"):
+                raise ValueError(f"{kind} spectra exist only in the stream variant")
             if kind == "short":
                 beats[at] = self.nchan // 8 - err.get("missing", 1)
             elif kind == "long":
@@ -189,6 +206,9 @@ class CaseBuilder:
             elif kind == "swap":
                 i = order.index(at)
                 order[i], order[i + 1] = order[i + 1], order[i]
+            elif kind == "displace":
+                i = order.index(at)
+                order.insert(i + err["by"], order.pop(i))
             elif kind == "skip":
                 for k in range(at, self.slots):
                     counts[k] += err["count"]
@@ -237,6 +257,9 @@ class CaseBuilder:
         self.schedule = schedule
 
     def build_beats(self):
+        if self.variant == "pkt":
+            self.beats, self.ends = packet_beats(self)
+            return
         nbeats = self.nchan // 8
         timing = self.case.get("timing", {})
         beat_idle = timing.get("beat_idle", 0)
@@ -270,6 +293,9 @@ class CaseBuilder:
             RegOp(-1, "W", P.REG_FE_PERIOD, fe_period),
             RegOp(-1, "W", P.REG_FE_TIMEOUT, fe_timeout),
         ]
+        if self.variant == "pkt":
+            ops.append(RegOp(-1, "W", P.REG_FE_DST_IP, self.link.dst_ip))
+            ops.append(RegOp(-1, "W", P.REG_FE_DST_PORT, self.link.dst_port))
         self.regops = ops
         if not self.case.get("no_plan"):
             self.write_plan(-1, self.plans[0][1], None)
@@ -284,6 +310,71 @@ class CaseBuilder:
             self.regops.append(
                 RegOp(self.ordinal_after_slot(item["after"]), "R", addr, item["data"], item.get("mask", 0xFFFFFFFF))
             )
+        for item in self.case.get("accesses", []):
+            addr = P.__dict__["REG_" + item["reg"]] if isinstance(item["reg"], str) else item["reg"]
+            op = RegOp(self.ordinal_after_slot(item["after"]), item["kind"], addr, item["data"])
+            op.mask = item.get("mask", 0xFFFFFFFF)
+            self.regops.append(op)
+        self.regops.sort(key=lambda op: op.ord)
+
+    # READS WITH MODEL VALUES
+    def resolve_reads(self):
+        """Fill in reads given as "model": register contents, or counters from the input before them."""
+        counter_runs = {}
+        for index, op in enumerate(self.regops):
+            if op.kind != "R" or op.data != "model":
+                continue
+            if P.REG_CNT_BASE <= op.addr < P.REG_CNT_BASE + 4 * 64:
+                last_write = max([j for j in range(index) if self.regops[j].kind == "W"], default=-1)
+                key = (op.ord, last_write)
+                if key not in counter_runs:
+                    counter_runs[key] = self.counters_before(index)
+                value = counter_runs[key].get((op.addr - P.REG_CNT_BASE) >> 2, 0)
+            else:
+                value = self.register_before(index, op.addr)
+            op.data = value & op.mask
+
+    def counters_before(self, index):
+        """Counters after the spectra and writes that come before regops[index]."""
+        if self.variant != "stream":
+            raise ValueError("counter reads with model values need the stream input")
+        spectra = max(self.regops[index].ord, 0)
+        beats = []
+        for beat in self.beats:
+            if spectra == 0:
+                break
+            beats.append(beat)
+            spectra -= beat[1]
+        writes = [op for op in self.regops[:index] if op.kind == "W"]
+        result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1))
+        return result.counters
+
+    def register_before(self, index, addr):
+        """Contents of a register written only by the case, as the writes before regops[index] left it."""
+        if addr == P.REG_ID:
+            return P.ID_VALUE
+        if addr == P.REG_BUILD:
+            return self.nchan | self.ndm_max << 16
+        if addr == P.REG_CTRL:
+            return 0
+        masks = dict(P.PLAN_FIELD_MASK)
+        masks.update({P.REG_FE_GAP: 0x0F0F, P.REG_FE_PERIOD: 0xFFFFFF, P.REG_FE_TIMEOUT: 0xFFFFFF})
+        masks.update({P.REG_FE_DST_IP: 0xFFFFFFFF, P.REG_FE_DST_PORT: 0xFFFF, P.REG_IRQ_ENABLE: 0x7F})
+        for word in range(8):
+            masks[P.REG_MASK_BASE + 4 * word] = 0xFFFFFFFF if 32 * word < self.nchan else 0
+        for channel in range(256):
+            masks[P.REG_COEF_BASE + 4 * channel] = 0xFFFFFF if channel < self.nchan else 0
+        if addr not in masks:
+            raise ValueError(f"no model value for a read of 0x{addr:03x}")
+        value = P.PLAN_RESET.get(addr, 0x108 if addr == P.REG_FE_GAP else 0)
+        written = addr < P.REG_COEF_BASE
+        for op in self.regops[:index]:
+            if op.kind == "W" and op.addr == addr:
+                value = op.data
+                written = True
+        if not written:
+            raise ValueError(f"COEF word 0x{addr:03x} is read before it is written")
+        return value & masks[addr]
 
     def ordinal_after_slot(self, slot):
         """Spectra of the input sent before slot (by sky row), for a register ORD."""
@@ -295,28 +386,59 @@ class CaseBuilder:
     def run(self):
         self.build_sky()
         self.build_schedule()
+        if self.variant == "pkt":
+            insert_frames(self)
         self.build_regops()
         self.build_beats()
+        self.resolve_reads()
+        beats, regops = self.beats, self.regops
+        if self.variant == "pkt":
+            beats, regops = split_at_reset(self)
         stall = None
         stall_case = self.case.get("sink_stall")
         if stall_case:
             stall = (self.slot_starts[stall_case["from_slot"]], stall_case["cycles"])
         self.stall = stall
         probe = run(
-            self.nchan, self.ndm_max, self.beats, self.regops, drain=10**7, stall=stall, seed=self.case.get("seed", 1)
+            self.nchan,
+            self.ndm_max,
+            beats,
+            regops,
+            drain=10**7,
+            stall=stall,
+            seed=self.case.get("seed", 1),
+            variant=self.variant,
         )
         last_fill = max([s.cycle for s in probe.spectra_out if s.source < 0] + [self.ends[-1]])
         self.drain = self.case.get("drain", 0) or (last_fill - self.ends[-1] + SWEEP_MARGIN)
         self.result = run(
             self.nchan,
             self.ndm_max,
-            self.beats,
-            self.regops,
+            beats,
+            regops,
             drain=self.drain,
             stall=stall,
             seed=self.case.get("seed", 1),
+            variant=self.variant,
         )
+        if self.variant == "pkt":
+            self.check_slots()
         return self.result
+
+    def check_slots(self):
+        """Counter ranges of the case, and a warning where the model comes near PKT_FULL."""
+        self.counter_ranges = {}
+        for name, (low, high) in self.case.get("counter_ranges", {}).items():
+            index = P.CNT[name]
+            self.counter_ranges[index] = (low, high)
+            value = self.result.counters.get(index, 0)
+            if not low <= value <= high:
+                self.warnings.append(f"model {name} = {value} lies outside the case's range {low}..{high}")
+        if P.CNT["PKT_FULL"] in self.counter_ranges:
+            return
+        peak = self.result.front_end.slots.peak
+        if peak > SLOT_MARGIN:
+            self.warnings.append(f"{peak} of {SLOTS} slots in use at the peak, too near PKT_FULL")
 
     def trigger_lines(self):
         result = self.result
@@ -327,14 +449,23 @@ class CaseBuilder:
             due = done.cycle
             ordinal = max(i for i, end in enumerate(ends) if end <= due) if ends[0] <= due else 0
             start_batch = fire.first & ~3
-            origin = result.batch_done.get(start_batch, done).cycle
+            completed = result.batch_done.get(start_batch, done)
+            origin = completed.cycle
+            if self.case.get("nominal_origin"):
+                origin = min(origin, self.nominal_end(completed.count))
             nominal = self.case.get("nominal_period", self.fe_period or self.period)
             deadline = origin + (plan.clus_w + 8) * plan.decim * nominal + slack
             bound = deadline - ends[ordinal]
             if bound <= 0:
                 self.warnings.append(f"trigger due at cycle {due} misses the bound ({bound})")
-            lines.append((ordinal, bound))
+            lines.append((ordinal + self.ordinal_offset, bound))
         return lines
+
+    def nominal_end(self, count):
+        """Cycle in which the spectrum numbered count was due to end, for a case without jumps."""
+        row = count - self.case.get("first_count", 1000)
+        beats = -(-(HEADER_BYTES + self.nchan) // 8) if self.variant == "pkt" else self.nchan // 8
+        return self.slot_starts[row] + beats - 1
 
     def write(self, out):
         out = Path(out)
@@ -344,7 +475,7 @@ class CaseBuilder:
             "name": self.name,
             "nchan": self.nchan,
             "ndm_max": self.ndm_max,
-            "variant": "stream",
+            "variant": self.variant,
             "period": self.period,
             "drain": self.drain,
             "sink_stall": int(self.stall is not None),
@@ -352,9 +483,16 @@ class CaseBuilder:
         if self.stall is not None:
             meta["stall_from"] = self.stall[0]
             meta["stall_cycles"] = self.stall[1]
+        meta["seed"] = self.case.get("seed", 1)
         meta["spectra"] = len(self.ends)
         meta["records"] = len(result.records)
         meta["triggers"] = len(result.triggers)
+        if self.variant == "pkt":
+            meta["frames"] = len(self.ends) + self.ordinal_offset
+            meta["restart"] = int(numbering_restarts(self.schedule.counts))
+            if self.reset_beat is not None:
+                meta["reset_beat"] = self.reset_beat
+                meta["reset_cycles"] = self.reset_cycles
         with open(out / "meta.txt", "w") as fh:
             for key, value in meta.items():
                 fh.write(f"{key} {value}\n")
@@ -364,9 +502,16 @@ class CaseBuilder:
                     fh.write(f"{op.ord} W {op.addr:03x} {op.data & 0xFFFFFFFF:08x}\n")
                 else:
                     fh.write(f"{op.ord} R {op.addr:03x} {op.data:08x} {op.mask:08x}\n")
-        with open(out / "input.txt", "w") as fh:
-            for idle, tlast, tuser, tdata in self.beats:
-                fh.write(f"{idle} {tlast} {tuser:012x} {tdata:016x}\n")
+        if self.variant == "pkt":
+            (out / "input.txt").unlink(missing_ok=True)
+            with open(out / "frames.txt", "w") as fh:
+                for idle, tlast, tuser, tkeep, tdata in self.beats:
+                    fh.write(f"{idle} {tlast} {tuser} {tkeep:02x} {tdata:016x}\n")
+        else:
+            (out / "frames.txt").unlink(missing_ok=True)
+            with open(out / "input.txt", "w") as fh:
+                for idle, tlast, tuser, tdata in self.beats:
+                    fh.write(f"{idle} {tlast} {tuser:012x} {tdata:016x}\n")
         with open(out / "records.txt", "w") as fh:
             for record in result.records:
                 beat0, beat1 = record.beats()
@@ -375,8 +520,24 @@ class CaseBuilder:
             for ordinal, bound in self.trigger_lines():
                 fh.write(f"{ordinal} {bound}\n")
         with open(out / "counters.txt", "w") as fh:
+            ranges = getattr(self, "counter_ranges", {})
             for index in sorted(result.counters):
-                fh.write(f"{index} {result.counters[index]:08x}\n")
+                if index in ranges:
+                    low, high = ranges[index]
+                    fh.write(f"{index} {low:08x} {high:08x}\n")
+                else:
+                    fh.write(f"{index} {result.counters[index]:08x}\n")
+        with open(out / "case.json", "w") as fh:
+            json.dump(self.case, fh, indent=2)
+            fh.write("\n")
+        plusargs = out / "plusargs.txt"
+        bench = self.case.get("bench", {})
+        if bench:
+            with open(plusargs, "w") as fh:
+                for key, value in bench.items():
+                    fh.write(f"+{key.upper()}={value}\n")
+        elif plusargs.exists():
+            plusargs.unlink()
         return meta
 
 
@@ -387,8 +548,8 @@ def load_case(path):
     return case
 
 
-def generate(case, out):
-    builder = CaseBuilder(copy.deepcopy(case))
+def generate(case, out, variant="stream"):
+    builder = CaseBuilder(copy.deepcopy(case), variant)
     builder.run()
     meta = builder.write(out)
     return builder, meta

@@ -7,6 +7,7 @@ from .dedisp import Dedisperser
 from .detect import Detector
 from .frontend import StreamFrontEnd, split_beats
 from .norm import Normalizer
+from .packet import PacketFrontEnd, split_frames
 from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, Counters, Registers
 from .rfi import Excision
 
@@ -141,15 +142,21 @@ class Sink:
         self.records.append(record)
 
 
-def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False):
-    """Run a whole case; beats are (idle, tlast, tuser, tdata) and regops are RegOp."""
+def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream"):
+    """Run a whole case; regops are RegOp and beats are (idle, tlast, tuser, tdata)
+    spectrum beats, or (idle, tlast, tuser, tkeep, tdata) frame beats for the packet variant.
+    """
     counters = Counters()
     regs = Registers(nchan, ndm_max)
     sink = Sink(stall)
     search = Search(nchan, ndm_max, counters, seed=seed, keep_hits=keep_hits, sink=sink)
     search.sweep_cycles = 32 + 3 + 16 * ndm_max
-    fe = StreamFrontEnd(nchan, regs.fe, counters)
-    inputs = split_beats(beats, nchan)
+    if variant == "pkt":
+        fe = PacketFrontEnd(nchan, regs.fe, counters)
+        inputs = split_frames(beats)
+    else:
+        fe = StreamFrontEnd(nchan, regs.fe, counters)
+        inputs = split_beats(beats, nchan)
     result = Result(inputs=inputs)
 
     ops_by_ord = {}
@@ -179,9 +186,9 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
             deadline = fe.next_deadline()
             if deadline is None or deadline >= limit:
                 return
-            fill = fe.watchdog_fill(search)
-            if fill is not None:
-                forward([fill])
+            made = fe.watchdog_fill(search)
+            if made is not None:
+                forward(made if isinstance(made, list) else [made])
 
     last_cycle = 0
     for item in inputs:
@@ -198,4 +205,5 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
     result.hits = search.hits
     result.triggers = search.triggers
     result.batch_done = search.batch_done
+    result.front_end = fe
     return result

@@ -5,5 +5,6 @@ rtl/igz_regs_cnt.sv
 rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
+dv/tb/igz_tb_axil_master.sv
 dv/unit/regs/tb_regs_env.sv
 dv/unit/regs/tb_regs.sv

@@ -294,22 +294,43 @@ module tb_regs_env
       .i_blank       (blank)
   );
 
+  // Stimulus changes on the falling edge, as the bus model drives. Cycle
+  // numbers are those of u_axil: a signal driven at the falling edge where
+  // u_axil.cycle is C is seen by the DUT in cycle C.
+  igz_tb_axil_master u_axil (
+      .i_clk    (i_clk),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_awaddr (awaddr),
+      .o_awprot (awprot),
+      .o_wvalid (wvalid),
+      .i_wready (wready),
+      .o_wdata  (wdata),
+      .o_wstrb  (wstrb),
+      .i_bvalid (bvalid),
+      .o_bready (bready),
+      .i_bresp  (bresp),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .o_araddr (araddr),
+      .o_arprot (arprot),
+      .i_rvalid (rvalid),
+      .o_rready (rready),
+      .i_rdata  (rdata),
+      .i_rresp  (rresp)
+  );
+
   // ==========================================================================
   // CHECKING
   // ==========================================================================
   int errors = 0;
-  int cyc = 0;  // number of the cycle that ends at the coming edge
   string test_name = "";
 
   assign o_errors = errors;
 
-  always @(posedge i_clk) begin
-    cyc <= cyc + 1;
-  end
-
   function automatic void fail(string msg);
     errors++;
-    $display("ERROR: [NCHAN=%0d] %s: %s (cycle %0d)", NCHAN, test_name, msg, cyc);
+    $display("ERROR: [NCHAN=%0d] %s: %s (cycle %0d)", NCHAN, test_name, msg, u_axil.cycle);
   endfunction
 
   function automatic void check32(string what, logic [31:0] got, logic [31:0] exp);
@@ -319,71 +340,22 @@ module tb_regs_env
   endfunction
 
   task automatic tick(int n = 1);
-    repeat (n) @(posedge i_clk);
+    repeat (n) @(negedge i_clk);
   endtask
 
   // ==========================================================================
-  // AXI4-LITE MASTER
+  // AXI4-LITE ACCESSES
   // ==========================================================================
-  int bp_pct = 0;  // chance in percent that bready or rready is low in a cycle
-  int aw_cycle;
-  int w_cycle;
-  int b_cycle;
-  int ar_cycle;
-  int r_cycle;
-
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, input int aw_delay, input int w_delay,
                             output logic [1:0] resp);
-    fork
-      begin
-        repeat (aw_delay) @(posedge i_clk);
-        awvalid <= 1'b1;
-        awaddr  <= addr;
-        awprot  <= 3'($urandom);
-        do @(posedge i_clk); while (!(awvalid && awready));
-        aw_cycle = cyc;
-        awvalid <= 1'b0;
-        awaddr  <= 12'($urandom);
-      end
-      begin
-        repeat (w_delay) @(posedge i_clk);
-        wvalid <= 1'b1;
-        wdata  <= data;
-        wstrb  <= strb;
-        do @(posedge i_clk); while (!(wvalid && wready));
-        w_cycle = cyc;
-        wvalid <= 1'b0;
-        wdata  <= $urandom;
-      end
-    join
-    do begin
-      bready <= ($urandom_range(99) >= bp_pct);
-      @(posedge i_clk);
-    end while (!(bvalid && bready));
-    b_cycle = cyc;
-    resp = bresp;
-    bready <= 1'b0;
+    u_axil.write_skew(addr, data, strb, w_delay - aw_delay, resp);
   endtask
 
   task automatic axil_read(input logic [11:0] addr, input int ar_delay, output logic [31:0] data,
                            output logic [1:0] resp);
-    repeat (ar_delay) @(posedge i_clk);
-    arvalid <= 1'b1;
-    araddr  <= addr;
-    arprot  <= 3'($urandom);
-    do @(posedge i_clk); while (!(arvalid && arready));
-    ar_cycle = cyc;
-    arvalid <= 1'b0;
-    araddr  <= 12'($urandom);
-    do begin
-      rready <= ($urandom_range(99) >= bp_pct);
-      @(posedge i_clk);
-    end while (!(rvalid && rready));
-    r_cycle = cyc;
-    data = rdata;
-    resp = rresp;
-    rready <= 1'b0;
+    u_axil.send_ar(addr, ar_delay);
+    u_axil.take_r(data, resp);
   endtask
 
   task automatic wr(input logic [11:0] addr, input logic [31:0] data,
@@ -435,7 +407,7 @@ module tb_regs_env
     define_rw(A_SK, 32'h0000_0008, 32'h0000_010F);
     define_rw(A_SK_BOUNDS, 32'hFFFF_0000, 32'hFFFF_FFFF);
     define_rw(A_RFI, 32'h0, 32'h0000_FF03);
-    define_rw(A_SNR, 32'h0004_0800, 32'h00FF_FFFF);
+    define_rw(A_SNR, 32'h0604_0800, 32'h0FFF_FFFF);
     define_rw(A_SNR_FLOOR, 32'h1, 32'h0000_FFFF);
     define_rw(A_CLUS, 32'h0004_0008, 32'h03FF_00FF);
     define_rw(A_SPAN, 32'd256, 32'h0000_FFFF);
@@ -479,32 +451,29 @@ module tb_regs_env
   // ==========================================================================
   // UNIT STUBS
   // ==========================================================================
-  // Never write one signal twice in a time step: Verilator 5.052 under
-  // --timing can keep the earlier of two such nonblocking writes.
   task automatic pulse(int index, int cycles = 1);
-    ev[index] <= 1'b1;
-    repeat (cycles) @(posedge i_clk);
-    ev[index] <= 1'b0;
+    ev[index] = 1'b1;
+    repeat (cycles) @(negedge i_clk);
+    ev[index] = 1'b0;
   endtask
 
-  // Drive event index high during cycle number at
-  task automatic pulse_in_cycle(int index, int at);
-    while (cyc < at - 1) @(posedge i_clk);
-    ev[index] <= 1'b1;
-    @(posedge i_clk);
-    ev[index] <= 1'b0;
+  // Event index high in cycle at, called on a falling edge no later than that
+  task automatic pulse_in_cycle(int index, longint at);
+    if (u_axil.cycle > at) fail($sformatf("event %0d for cycle %0d comes too late", index, at));
+    while (u_axil.cycle < at) @(negedge i_clk);
+    pulse(index);
   endtask
 
   task automatic pulse_taken();
-    plan_taken <= 1'b1;
-    @(posedge i_clk);
-    plan_taken <= 1'b0;
+    plan_taken = 1'b1;
+    @(negedge i_clk);
+    plan_taken = 1'b0;
   endtask
 
   task automatic pulse_done();
-    plan_done <= 1'b1;
-    @(posedge i_clk);
-    plan_done <= 1'b0;
+    plan_done = 1'b1;
+    @(negedge i_clk);
+    plan_done = 1'b0;
   endtask
 
   // Plan pending watch for refused plans
@@ -542,9 +511,13 @@ module tb_regs_env
   // ==========================================================================
   // HELPERS
   // ==========================================================================
+  // Called on a falling edge. Returns on the falling edge that ends reset,
+  // so a beat offered at once meets the first cycle after it.
   task automatic reset_dut(int cycles_low = 4);
-    rst_n <= 1'b0;
-    repeat (cycles_low) begin
+    rst_n = 1'b0;
+    // The readies fall at the first edge of reset
+    @(posedge i_clk);
+    repeat (cycles_low - 1) begin
       @(posedge i_clk);
       if (awready || wready || arready) begin
         fail("a ready is high in reset");
@@ -553,22 +526,9 @@ module tb_regs_env
     if (bvalid || rvalid || irq || plan_pending || plan_active) begin
       fail("bvalid, rvalid, irq or a plan output high in reset");
     end
-    rst_n <= 1'b1;
+    @(negedge i_clk);
+    rst_n = 1'b1;
     model_reset();
-  endtask
-
-  task automatic idle_bus();
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    arvalid <= 1'b0;
-    bready  <= 1'b0;
-    rready  <= 1'b0;
-    awaddr  <= '0;
-    awprot  <= '0;
-    wdata   <= '0;
-    wstrb   <= '0;
-    araddr  <= '0;
-    arprot  <= '0;
   endtask
 
   task automatic write_coefs(logic [23:0] values[NCHAN]);
@@ -594,6 +554,7 @@ module tb_regs_env
     write_model(A_CLUS, 32'h0004_0008);
     write_model(A_SPAN, 32'd256);
     write_model(A_STORM, 32'h0004_0040);
+    write_model(A_SNR, 32'h0604_0800);
   endtask
 
   function automatic longint expected_delay(logic [15:0] dm0, logic [10:0] ndm);
@@ -629,7 +590,7 @@ module tb_regs_env
     int count;
     count = 0;
     while (!plan_pending && count < limit) begin
-      @(posedge i_clk);
+      @(negedge i_clk);
       count++;
     end
     if (!plan_pending) begin
@@ -750,7 +711,7 @@ module tb_regs_env
     for (int index = 0; index < 64; index++) begin
       rd(A_CNT + 12'(4 * index), value);
       if (index == C_CYCLES) begin
-        if (value == 0 || value > 32'(cyc)) begin
+        if (value == 0 || value > 32'(u_axil.cycle)) begin
           fail($sformatf("CYCLES reads %0d after reset", value));
         end
       end else begin
@@ -903,7 +864,7 @@ module tb_regs_env
   // Random traffic with both beat orders and backpressure, against the model
   task automatic test_random_traffic(int ops);
     test_name = "random traffic";
-    bp_pct = 40;
+    u_axil.set_resp_delay(3);
     for (int op = 0; op < ops; op++) begin
       logic [11:0] waddr;
       logic [11:0] raddr;
@@ -954,10 +915,11 @@ module tb_regs_env
     foreach (rw_list[index]) begin
       rd_check(rw_list[index], model[rw_list[index]], "after random traffic");
     end
-    bp_pct = 0;
+    u_axil.set_resp_delay(0);
   endtask
 
-  // Write and read of one register meeting in one cycle
+  // A read sampling in the effect cycle of a write to the same register, then
+  // one cycle before and one cycle after it
   task automatic test_read_write_same_cycle();
     logic [31:0] value;
     logic [ 1:0] wresp;
@@ -965,23 +927,37 @@ module tb_regs_env
     test_name = "read and write in one cycle";
     write_model(A_FE_DST_IP, 32'h1111_1111);
     fork
-      axil_write(A_FE_DST_IP, 32'h2222_2222, 4'hF, 0, 0, wresp);
-      axil_read(A_FE_DST_IP, 0, value, rresp_got);
+      u_axil.write(A_FE_DST_IP, 32'h2222_2222, wresp);
+      u_axil.read(A_FE_DST_IP, value, rresp_got);
     join
     model_write(A_FE_DST_IP, 32'h2222_2222, 4'hF);
     if (wresp !== OKAY || rresp_got !== OKAY) begin
       fail("responses of a read and write in one cycle");
     end
-    if (ar_cycle != aw_cycle || w_cycle != aw_cycle) begin
+    if (u_axil.read_taken_cycle != u_axil.write_taken_cycle) begin
       fail("read did not meet the write's effect cycle");
     end
     check32("read meeting the write", value, 32'h1111_1111);
+
     fork
-      axil_write(A_FE_DST_IP, 32'h3333_3333, 4'hF, 0, 0, wresp);
-      axil_read(A_FE_DST_IP, 1, value, rresp_got);
+      u_axil.write_skew(A_FE_DST_IP, 32'h3333_3333, 4'hF, 1, wresp);
+      u_axil.read(A_FE_DST_IP, value, rresp_got);
     join
     model_write(A_FE_DST_IP, 32'h3333_3333, 4'hF);
-    check32("read one cycle after the write", value, 32'h3333_3333);
+    if (u_axil.read_taken_cycle + 1 != u_axil.write_taken_cycle) begin
+      fail("read did not sample one cycle before the write's effect");
+    end
+    check32("read one cycle before the write", value, 32'h2222_2222);
+
+    fork
+      u_axil.write(A_FE_DST_IP, 32'h4444_4444, wresp);
+      axil_read(A_FE_DST_IP, 1, value, rresp_got);
+    join
+    model_write(A_FE_DST_IP, 32'h4444_4444, 4'hF);
+    if (u_axil.read_taken_cycle != u_axil.write_taken_cycle + 1) begin
+      fail("read did not sample one cycle after the write's effect");
+    end
+    check32("read one cycle after the write", value, 32'h4444_4444);
   endtask
 
   task automatic test_windows();
@@ -990,11 +966,11 @@ module tb_regs_env
     test_name = "status windows";
     for (int rep = 0; rep < 3; rep++) begin
       for (int chan = 0; chan < NCHAN; chan++) begin
-        dead[chan] <= 1'($urandom);
-        sk_flags[chan] <= 1'($urandom);
+        dead[chan] = 1'($urandom);
+        sk_flags[chan] = 1'($urandom);
       end
-      storm <= 1'(rep);
-      blank <= !1'(rep);
+      storm = 1'(rep);
+      blank = !1'(rep);
       tick();
       dead_pad = NCHAN_LIMIT'(dead);
       sk_pad   = NCHAN_LIMIT'(sk_flags);
@@ -1004,19 +980,19 @@ module tb_regs_env
       end
       rd_check(A_STATUS, (32'(rep[0]) << ST_STORM) | (32'(!rep[0]) << ST_BLANK), "STORM and BLANK");
     end
-    dead <= '0;
-    sk_flags <= '0;
-    storm <= 1'b0;
-    blank <= 1'b0;
+    dead = '0;
+    sk_flags = '0;
+    storm = 1'b0;
+    blank = 1'b0;
     tick();
   endtask
 
   task automatic test_counters();
-    logic [31:0] value;
-    logic [31:0] first;
-    logic [ 1:0] resp;
-    int          first_cycle;
-    int          expected    [64];
+    logic   [31:0] value;
+    logic   [31:0] first;
+    logic   [ 1:0] resp;
+    longint        first_cycle;
+    int            expected    [64];
     test_name = "counter map";
 
     // Each event a different number of times
@@ -1038,44 +1014,47 @@ module tb_regs_env
 
     // CYCLES advances one per cycle between read samples
     test_name = "cycle counter";
-    axil_read(A_CNT + 12'(4 * C_CYCLES), 0, first, resp);
-    first_cycle = ar_cycle;
+    u_axil.read(A_CNT + 12'(4 * C_CYCLES), first, resp);
+    first_cycle = u_axil.read_taken_cycle;
     tick($urandom_range(5, 50));
-    axil_read(A_CNT + 12'(4 * C_CYCLES), 0, value, resp);
-    check32("CYCLES step", value - first, 32'(ar_cycle - first_cycle));
+    u_axil.read(A_CNT + 12'(4 * C_CYCLES), value, resp);
+    check32("CYCLES step", value - first, 32'(u_axil.read_taken_cycle - first_cycle));
 
-    // A read meeting an increment returns the value before it
+    // A read samples in the cycle after AR, and returns the value from before
+    // an increment in that cycle
     test_name = "counter read meets increment";
     read_counter(C_SNR_HITS, first);
-    first_cycle = cyc + 1;
+    first_cycle = u_axil.cycle;
     fork
-      axil_read(A_CNT + 12'(4 * C_SNR_HITS), 0, value, resp);
-      pulse_in_cycle(EV_SNR_HIT, cyc + 2);
+      u_axil.read(A_CNT + 12'(4 * C_SNR_HITS), value, resp);
+      pulse_in_cycle(EV_SNR_HIT, first_cycle + 1);
     join
-    if (ar_cycle != first_cycle) begin
+    if (u_axil.read_taken_cycle != first_cycle) begin
       fail("counter read address not taken in the first cycle");
     end
     check32("read meeting its increment", value, first);
     check32("counter read response", 32'(resp), 32'(OKAY));
     read_counter(C_SNR_HITS, value);
     check32("read after the increment", value, first + 1);
+    first_cycle = u_axil.cycle;
     fork
-      axil_read(A_CNT + 12'(4 * C_SNR_HITS), 0, value, resp);
-      pulse_in_cycle(EV_SNR_HIT, cyc + 1);
+      u_axil.read(A_CNT + 12'(4 * C_SNR_HITS), value, resp);
+      pulse_in_cycle(EV_SNR_HIT, first_cycle);
     join
     check32("increment in the address cycle", value, first + 2);
 
-    // A clear meeting an increment leaves 1
+    // A clear takes effect in the cycle after its beats, and an increment in
+    // that same cycle leaves 1
     test_name = "counter clear meets increment";
     for (int offset = 0; offset < 3; offset++) begin
       logic [1:0] wresp;
-      int start;
-      start = cyc + 1;
+      longint start;
+      start = u_axil.cycle;
       fork
-        axil_write(A_CTRL, 32'h2, 4'hF, 0, 0, wresp);
-        pulse_in_cycle(EV_SNR_HIT, start + offset);
+        u_axil.write(A_CTRL, 32'h2, wresp);
+        pulse_in_cycle(EV_SNR_HIT, start + longint'(offset));
       join
-      if (aw_cycle != start || w_cycle != start || wresp !== OKAY) begin
+      if (u_axil.aw_taken_cycle != start || u_axil.w_taken_cycle != start || wresp !== OKAY) begin
         fail("CNT_CLEAR beats not taken in the first cycle");
       end
       read_counter(C_SNR_HITS, value);
@@ -1121,15 +1100,15 @@ module tb_regs_env
 
     // An event meeting its clear keeps the bit
     for (int offset = 0; offset < 3; offset++) begin
-      int start;
+      longint start;
       pulse(EV_STORM_START);
       tick();
-      start = cyc + 1;
+      start = u_axil.cycle;
       fork
-        axil_write(A_IRQ_STATUS, 32'h4, 4'hF, 0, 0, wresp);
-        pulse_in_cycle(EV_STORM_START, start + offset);
+        u_axil.write(A_IRQ_STATUS, 32'h4, wresp);
+        pulse_in_cycle(EV_STORM_START, start + longint'(offset));
       join
-      if (aw_cycle != start || wresp !== OKAY) begin
+      if (u_axil.write_taken_cycle != start || wresp !== OKAY) begin
         fail("W1C beats not taken in the first cycle");
       end
       tick();
@@ -1173,7 +1152,7 @@ module tb_regs_env
     check32("o_plan.sk bounds", {plan.sk_hi, plan.sk_lo}, model[A_SK_BOUNDS]);
     check32("o_plan.rfi", 32'({plan.impulse_thresh, 6'h0, plan.impulse_en, plan.zerodm_en}),
             model[A_RFI]);
-    check32("o_plan.snr", 32'({plan.snr_warm, plan.snr_thr}), model[A_SNR]);
+    check32("o_plan.snr", 32'({plan.snr_rate, plan.snr_warm, plan.snr_thr}), model[A_SNR]);
     check32("o_plan.snr floor", 32'(plan.snr_floor), model[A_SNR_FLOOR]);
     check32("o_plan.clus", 32'({plan.clus_dmwin, 8'h0, plan.clus_w}), model[A_CLUS]);
     check32("o_plan.span", 32'(plan.span_max), model[A_SPAN]);
@@ -1242,8 +1221,13 @@ module tb_regs_env
     write_model(A_STORM, 32'h0000_0040);
     write_coefs('{default: 24'hFF_FFFF});
     write_model(A_DM0, 32'hFFFF);
-    expect_refused(4'd6, 16'hFFFF, 11'(NDM_MAX), "STORM_BATCHES 0, before DELAY");
+    write_model(A_SNR, 32'h0504_0800);
+    expect_refused(4'd6, 16'hFFFF, 11'(NDM_MAX), "STORM_BATCHES 0, before RATE and DELAY");
     write_model(A_STORM, 32'h0001_0040);
+    expect_refused(4'd7, 16'hFFFF, 11'(NDM_MAX), "SNR_RATE 5, before DELAY");
+    write_model(A_SNR, 32'h0B04_0800);
+    expect_refused(4'd7, 16'hFFFF, 11'(NDM_MAX), "SNR_RATE 11");
+    write_model(A_SNR, 32'h0A04_0800);
     expect_refused(4'd1, 16'hFFFF, 11'(NDM_MAX), "MAX_DELAY saturates");
 
     // Every limit at its legal edge
@@ -1256,21 +1240,21 @@ module tb_regs_env
     expect_accepted(16'd0, 11'd16, "legal edges");
   endtask
 
-  // Shadow writes and APPLY in every cycle while busy, all refused (DR-5)
+  // Shadow writes and APPLY back to back while busy, all refused
   task automatic hammer_while_busy(logic expect_accept);
-    logic [11:0] targets        [6];
-    logic [31:0] data           [6];
-    logic [31:0] refused_before;
-    logic [31:0] refused_after;
-    logic [31:0] cycles_before;
-    logic [31:0] value;
-    logic [ 1:0] resp;
-    logic        ended;
-    logic        late_apply;
-    logic        late_clear;
-    int          end_cycle;
-    int          slverr_count;
-    int          step;
+    logic   [11:0] targets        [6];
+    logic   [31:0] data           [6];
+    logic   [31:0] refused_before;
+    logic   [31:0] refused_after;
+    logic   [31:0] cycles_before;
+    logic   [31:0] value;
+    logic   [ 1:0] resp;
+    logic          ended;
+    logic          late_apply;
+    logic          late_clear;
+    longint        end_cycle;
+    int            slverr_count;
+    int            step;
     targets = '{A_COEF + 12'(4 * (NCHAN - 1)), A_DM0, A_MASK, A_CTRL, A_CTRL, A_COEF};
     data = '{32'h00_FFFF, 32'h0000_1234, 32'hFFFF_FFFF, 32'h1, 32'h3, 32'h00_0001};
     read_counter(C_REG_REFUSED, refused_before);
@@ -1291,11 +1275,11 @@ module tb_regs_env
           tick($urandom_range(1, 20));
           pulse_taken();
           tick($urandom_range(1, 20));
-          end_cycle = cyc + 1;
+          end_cycle = u_axil.cycle;
           pulse_done();
         end else begin
-          while (!irq) @(posedge i_clk);
-          end_cycle = cyc - 1;
+          while (!irq) @(negedge i_clk);
+          end_cycle = u_axil.cycle - 1;
         end
         ended = 1'b1;
       end
@@ -1304,10 +1288,14 @@ module tb_regs_env
           logic [11:0] addr;
           addr = targets[step%6];
           axil_write(addr, data[step%6], 4'hF, 0, 0, resp);
-          if (b_cycle <= end_cycle || !ended) begin
+          if (u_axil.b_taken_cycle <= end_cycle || !ended) begin
             if (resp !== SLVERR) begin
               fail($sformatf(
-                   "write 0x%03x while busy: response %0d at cycle %0d", addr, resp, b_cycle));
+                   "write 0x%03x while busy: response %0d at cycle %0d",
+                   addr,
+                   resp,
+                   u_axil.b_taken_cycle
+                   ));
             end
           end
           if (resp === SLVERR) begin
@@ -1391,10 +1379,10 @@ module tb_regs_env
 
   // The COEF port has priority over AXI
   task automatic test_coef_port();
-    logic [23:0] values    [NCHAN];
-    logic [31:0] value;
-    logic [ 1:0] resp;
-    int          burst_end;
+    logic   [23:0] values    [NCHAN];
+    logic   [31:0] value;
+    logic   [ 1:0] resp;
+    longint        burst_end;
     test_name = "COEF port priority";
     for (int chan = 0; chan < NCHAN; chan++) begin
       values[chan] = 24'($urandom_range(0, 24'h0F_FFFF));
@@ -1404,12 +1392,12 @@ module tb_regs_env
     fork
       begin
         for (int rep = 0; rep < 40; rep++) begin
-          coef_rd_en   <= 1'b1;
-          coef_rd_addr <= chan_t'((rep * 7) % NCHAN);
-          @(posedge i_clk);
+          coef_rd_en   = 1'b1;
+          coef_rd_addr = chan_t'((rep * 7) % NCHAN);
+          @(negedge i_clk);
         end
-        coef_rd_en <= 1'b0;
-        burst_end = cyc;
+        coef_rd_en = 1'b0;
+        burst_end  = u_axil.cycle - 1;
       end
       begin
         tick(3);
@@ -1418,7 +1406,7 @@ module tb_regs_env
     join
     check32("COEF read behind the port", value, 32'(values[5]));
     check32("COEF read response", 32'(resp), 32'(OKAY));
-    if (r_cycle <= burst_end) begin
+    if (u_axil.r_taken_cycle <= burst_end) begin
       fail("AXI COEF read answered while the port was busy");
     end
 
@@ -1426,11 +1414,11 @@ module tb_regs_env
     fork
       begin
         for (int rep = 0; rep < 300; rep++) begin
-          coef_rd_en   <= 1'($urandom);
-          coef_rd_addr <= chan_t'($urandom_range(NCHAN - 1));
-          @(posedge i_clk);
+          coef_rd_en   = 1'($urandom);
+          coef_rd_addr = chan_t'($urandom_range(NCHAN - 1));
+          @(negedge i_clk);
         end
-        coef_rd_en <= 1'b0;
+        coef_rd_en = 1'b0;
       end
       begin
         for (int rep = 0; rep < 20; rep++) begin
@@ -1447,12 +1435,12 @@ module tb_regs_env
     fork
       begin
         for (int rep = 0; rep < 20; rep++) begin
-          coef_rd_en   <= 1'b1;
-          coef_rd_addr <= chan_t'(1);
-          @(posedge i_clk);
+          coef_rd_en   = 1'b1;
+          coef_rd_addr = chan_t'(1);
+          @(negedge i_clk);
         end
-        coef_rd_en <= 1'b0;
-        burst_end = cyc;
+        coef_rd_en = 1'b0;
+        burst_end  = u_axil.cycle - 1;
       end
       begin
         tick(2);
@@ -1460,7 +1448,7 @@ module tb_regs_env
       end
     join
     coef_model[1] = 24'hAB_CDEF;
-    if (b_cycle <= burst_end) begin
+    if (u_axil.b_taken_cycle <= burst_end) begin
       fail("AXI COEF write answered while the port was busy");
     end
     tick(3);
@@ -1477,7 +1465,7 @@ module tb_regs_env
       begin
         tick(1);
         rd_check(A_COEF + 12'(4 * (NCHAN - 1)), 32'(coef_model[NCHAN-1]), "during validation");
-        if (r_cycle - ar_cycle < NCHAN / 2) begin
+        if (u_axil.r_taken_cycle - u_axil.read_taken_cycle < longint'(NCHAN / 2)) begin
           fail("AXI COEF read did not wait for the validation scan");
         end
       end
@@ -1494,43 +1482,29 @@ module tb_regs_env
     test_name = "reset in mid-transaction";
     rd(A_COEF, coef_first);
 
-    // Address taken, data not yet, then reset
+    // Address taken, data not yet, then reset. The lone data beat after
+    // reset may or may not be taken, and must never complete a write.
     write_model(A_FE_DST_PORT, 32'h1234);
-    awvalid <= 1'b1;
-    awaddr  <= A_FE_DST_PORT;
-    do @(posedge i_clk); while (!awready);
-    awvalid <= 1'b0;
+    u_axil.send_aw(A_FE_DST_PORT, 0);
     reset_dut();
-    wvalid <= 1'b1;
-    wdata  <= 32'h5678;
-    wstrb  <= 4'hF;
+    fork
+      u_axil.send_w(32'h5678, 4'hF, 0);
+    join_none
     tick(3);
+    disable fork;
+    u_axil.quiet();
     if (bvalid) begin
       fail("a write completed from a data beat alone after reset");
     end
-    wvalid <= 1'b0;
     reset_dut();
     rd_check(A_FE_DST_PORT, 32'h0, "after reset");
 
     // Responses waiting on bready and rready when reset comes
     write_model(A_SNR_FLOOR, 32'h55);
     fork
-      begin
-        awvalid <= 1'b1;
-        awaddr  <= A_SNR_FLOOR;
-        wvalid  <= 1'b1;
-        wdata   <= 32'h66;
-        wstrb   <= 4'hF;
-        do @(posedge i_clk); while (!(awready && wready));
-        awvalid <= 1'b0;
-        wvalid  <= 1'b0;
-      end
-      begin
-        arvalid <= 1'b1;
-        araddr  <= A_ID;
-        do @(posedge i_clk); while (!arready);
-        arvalid <= 1'b0;
-      end
+      u_axil.send_aw(A_SNR_FLOOR, 0);
+      u_axil.send_w(32'h66, 4'hF, 0);
+      u_axil.send_ar(A_ID, 0);
     join
     tick(5);
     if (!bvalid || !rvalid) begin
@@ -1545,18 +1519,18 @@ module tb_regs_env
 
     // A COEF write held off by the port when reset comes never lands
     dly_check = 1'b0;
-    coef_rd_en <= 1'b1;
-    coef_rd_addr <= '0;
-    awvalid <= 1'b1;
-    awaddr <= A_COEF + 12'h8;
-    wvalid <= 1'b1;
-    wdata <= ~32'(coef_model[2]);
-    wstrb <= 4'hF;
-    do @(posedge i_clk); while (!(awready && wready));
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    tick(2);
-    coef_rd_en <= 1'b0;
+    coef_rd_en = 1'b1;
+    coef_rd_addr = '0;
+    fork
+      u_axil.send_aw(A_COEF + 12'h8, 0);
+      u_axil.send_w(~32'(coef_model[2]), 4'hF, 0);
+    join
+    tick(1);
+    // The plan load's read enable is a register, so it still holds the write
+    // off at the first edge of reset
+    rst_n = 1'b0;
+    tick();
+    coef_rd_en = 1'b0;
     reset_dut();
     tick(3);
     dly_check = 1'b1;
@@ -1593,40 +1567,33 @@ module tb_regs_env
     read_counter(C_PLAN_APPLIED, value);
     check32("counters cleared by reset", value, 32'h0);
 
-    // Accesses offered in the first cycle after reset
+    // Accesses offered in the first cycle after reset wait for ready and are
+    // then taken normally
     test_name = "access in the first cycle after reset";
     reset_dut();
-    awvalid <= 1'b1;
-    awaddr  <= A_FE_DST_IP;
-    wvalid  <= 1'b1;
-    wdata   <= 32'hCAFE_F00D;
-    wstrb   <= 4'hF;
-    arvalid <= 1'b1;
-    araddr  <= A_ID;
-    @(posedge i_clk);
-    if (!(awready && wready && arready)) begin
-      fail("a transfer offered in the first cycle after reset was not taken");
-    end
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    arvalid <= 1'b0;
-    rready  <= 1'b1;
-    bready  <= 1'b1;
+    fork
+      u_axil.send_aw(A_FE_DST_IP, 0);
+      u_axil.send_w(32'hCAFE_F00D, 4'hF, 0);
+      u_axil.send_ar(A_ID, 0);
+    join
     fork
       begin
-        do @(posedge i_clk); while (!rvalid);
-        check32("read in the first cycle after reset", rdata, 32'h4947_5A46);
+        logic [31:0] data;
+        logic [ 1:0] resp;
+        u_axil.take_r(data, resp);
+        if (resp !== OKAY) begin
+          fail("read in the first cycle after reset refused");
+        end
+        check32("read in the first cycle after reset", data, 32'h4947_5A46);
       end
       begin
-        do @(posedge i_clk); while (!bvalid);
-        if (bresp !== OKAY) begin
+        logic [1:0] resp;
+        u_axil.take_b(resp);
+        if (resp !== OKAY) begin
           fail("write in the first cycle after reset refused");
         end
       end
     join
-    rready <= 1'b0;
-    bready <= 1'b0;
-    tick();
     model_write(A_FE_DST_IP, 32'hCAFE_F00D, 4'hF);
     rd_check(A_FE_DST_IP, 32'hCAFE_F00D, "write in the first cycle after reset");
   endtask
@@ -1635,6 +1602,7 @@ module tb_regs_env
   // SEQUENCE
   // ==========================================================================
   initial begin
+    int seed;
     o_done = 1'b0;
     rst_n = 1'b0;
     ev = '0;
@@ -1646,7 +1614,8 @@ module tb_regs_env
     sk_flags = '0;
     storm = 1'b0;
     blank = 1'b0;
-    idle_bus();
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed * 1009 + NCHAN));
     build_map();
     model_reset();
     foreach (coef_model[chan]) begin
@@ -1654,14 +1623,13 @@ module tb_regs_env
     end
     dly_check = 1'b0;
     wait (i_start);
-    @(posedge i_clk);
+    @(negedge i_clk);
 
     reset_dut(6);
-    idle_bus();
     tick();
     dly_check = 1'b1;
 
-    $display("tb_regs: NCHAN=%0d reset_values", NCHAN);
+    $display("tb_regs: NCHAN=%0d seed %0d reset_values", NCHAN, seed);
     test_reset_values();
     $display("tb_regs: NCHAN=%0d decode_errors", NCHAN);
     test_decode_errors();

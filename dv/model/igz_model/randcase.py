@@ -1,0 +1,346 @@
+import numpy as np
+
+from . import params as P
+
+NCHAN = P.BUILDS["test"][0]
+NBEATS = NCHAN // 8
+LEAD_IN = 2000
+
+# Cycles from the last beat of a spectrum until every count it causes has been
+# made, sweep excluded: front end, normalization, excision, staging, boxcar,
+# S/N, clusterer and the record's entry into the FIFO. Generous on purpose.
+SETTLE_MARGIN = 700
+
+# Upper bound of one register access by the bench, before the random wait
+ACCESS_CYCLES = 6
+
+# Registers read back under traffic, besides COEF
+STABLE_REGS = [
+    "ID",
+    "BUILD",
+    "CTRL",
+    "IRQ_ENABLE",
+    "PLAN_NDM",
+    "PLAN_DM0",
+    "PLAN_DECIM",
+    "PLAN_NORM",
+    "PLAN_DEAD",
+    "PLAN_SK",
+    "PLAN_SK_BOUNDS",
+    "PLAN_RFI",
+    "PLAN_SNR",
+    "PLAN_SNR_FLOOR",
+    "PLAN_CLUS",
+    "PLAN_SPAN",
+    "PLAN_STORM",
+    "MASK_BASE",
+    "FE_GAP",
+    "FE_PERIOD",
+    "FE_TIMEOUT",
+    "FE_DST_IP",
+    "FE_DST_PORT",
+]
+
+STATUS_PLAN_BITS = 0x10F  # BUSY, PENDING, PLAN_ERR, ACTIVE and EPOCH
+STATUS_ACTIVE = 1 << 3
+STATUS_EPOCH = 1 << 8
+
+
+class Draw:
+    """Plain Python values from one NumPy generator, so the case is JSON as drawn."""
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+
+    def int(self, low, high):
+        return int(self.rng.integers(low, high + 1))
+
+    def real(self, low, high, digits=3):
+        return round(float(self.rng.uniform(low, high)), digits)
+
+    def chance(self, probability):
+        return bool(self.rng.random() < probability)
+
+    def pick(self, items):
+        return items[int(self.rng.integers(0, len(items)))]
+
+    def sample(self, items, count):
+        chosen = self.rng.choice(len(items), size=count, replace=False)
+        return [items[int(index)] for index in sorted(chosen)]
+
+
+def random_plan(draw, decim):
+    """Legal plan fields, with DECIM given."""
+    w = draw.int(1, 16)
+    sk_lo = draw.real(0.3, 0.9)
+    plan = {
+        "ndm": draw.pick([16, 32, 48, 64]),
+        "dm0": draw.int(0, 40),
+        "decim": decim,
+        "norm_shift": draw.int(3, 10),
+        "norm_gain": draw.real(1.5, 4.0),
+        "dead_floor": draw.int(0, 2),
+        "dead_spectra": draw.pick([64, 128, 256]),
+        "sk_en": draw.chance(0.5),
+        "sk_log2m": draw.int(4, 8),
+        "sk_lo": sk_lo,
+        "sk_hi": draw.real(max(sk_lo, 1.1), 3.0),
+        "zerodm": draw.chance(0.5),
+        "impulse": draw.chance(0.5),
+        "impulse_thresh": draw.real(1.5, 4.0, 2),
+        "snr_thr": draw.real(6.5, 12.0, 2),
+        "snr_warm": draw.int(1, 4),
+        "snr_floor": draw.int(1, 16),
+        "w": w,
+        "dmwin": draw.int(1, 16),
+        "span_max": draw.int(max(w, 16), 256),
+        "storm_hits": draw.int(24, 128),
+        "storm_batches": draw.int(1, 8),
+    }
+    if draw.chance(0.5):
+        plan["mask"] = sorted(draw.sample(list(range(NCHAN)), draw.int(1, 4)))
+    else:
+        plan["mask"] = []
+    return plan
+
+
+def changed_fields(draw, plan):
+    """A plan change: a new DECIM half the time, and a random part of the rest."""
+    decim = draw.int(1, 8) if draw.chance(0.5) else plan["decim"]
+    fresh = random_plan(draw, decim)
+    names = [name for name in fresh if name != "decim"]
+    keep = draw.sample(names, draw.int(2, 8))
+    change = {name: fresh[name] for name in keep}
+    change["decim"] = decim
+    merged = dict(plan)
+    merged.update(change)
+    if merged["span_max"] < merged["w"]:
+        change["span_max"] = merged["w"]
+    if merged["sk_lo"] > merged["sk_hi"]:
+        change["sk_hi"] = merged["sk_lo"]
+    return change
+
+
+def settle_reads(ndm):
+    """Reads needed to wait out a sweep and the pipeline, at four cycles or more each."""
+    return (35 + 16 * ndm + SETTLE_MARGIN + 3) // 4
+
+
+def second_delay(plan, second, delay):
+    """Largest delay of the second plan, from the first one's and the cold-plasma scaling."""
+    last = plan["dm0"] + plan["ndm"] - 1
+    last_second = second["dm0"] + second["ndm"] - 1
+    return -(-delay * plan["decim"] * last_second // (second["decim"] * last))
+
+
+def blank_slots(plan, delay):
+    """Input slots in which a plan, or a resynchronization under it, blanks the search."""
+    return (delay + 16 + 4 * plan["snr_warm"] + 12) * plan["decim"]
+
+
+def random_case(seed):
+    draw = Draw(seed)
+    decim = draw.pick([1, 1, 1, 2, 2, 3, 4, 5, 6, 8])
+    plan = random_plan(draw, decim)
+    change = changed_fields(draw, plan)
+    second = dict(plan)
+    second.update(change)
+    decim_most = max(plan["decim"], second["decim"])
+
+    # Delays small enough that the search leaves blanking early at any DECIM
+    slots = min(1100, 450 + 80 * decim_most)
+    max_delay = draw.int(8, max(12, 96 // decim_most))
+    period = draw.int(350, 600)
+    axil_delay = draw.int(0, 3)
+    access = ACCESS_CYCLES + axil_delay
+
+    # Slots reserved for the plan change and the quiet points
+    change_at = draw.int(int(0.35 * slots), int(0.5 * slots))
+    quiet = [draw.int(100, change_at - 40), draw.int(change_at + 40 + 8 * decim_most, slots - 90)]
+    reserved = [change_at] + quiet
+
+    settle = [settle_reads(plan["ndm"]), settle_reads(second["ndm"])]
+    plan_ops = 2 * NCHAN + 20
+    gaps = {change_at: plan_ops * access + 200}
+    for where, reads in zip(quiet, settle):
+        gaps[where] = (reads + len(P.CNT) + 4) * access + 200
+
+    watchdog = draw.chance(0.75)
+    timeout = max(gaps.values()) + period + draw.int(300, 2000) if watchdog else 0
+    fe = {
+        "gap_fill_max": draw.pick([2, 5, 8, 8]),
+        "resync_run": draw.int(1, 3),
+        "period": period if watchdog else 0,
+        "timeout": timeout,
+    }
+
+    def clear_of(slot, distance):
+        return all(abs(slot - other) >= distance for other in reserved)
+
+    def free_slot(low, high, distance):
+        for _ in range(200):
+            slot = draw.int(low, high)
+            if clear_of(slot, distance):
+                reserved.append(slot)
+                return slot
+        return None
+
+    # Input errors, each well away from the quiet points and the plan change.
+    # Only one counter jump is large enough to resynchronize and blank the search.
+    errors = []
+    kinds = ["short", "long", "duplicate", "swap", "skip", "stray", "skip"]
+    jumped = False
+    jump_at = None
+    for _ in range(draw.int(2, 7)):
+        kind = draw.pick(kinds)
+        slot = free_slot(40, slots - 60, 30)
+        if slot is None:
+            continue
+        item = {"at": slot, "kind": kind}
+        if kind == "short":
+            item["missing"] = draw.int(1, NBEATS - 1)
+        elif kind == "long":
+            item["extra"] = draw.int(1, 3)
+        elif kind == "skip":
+            item["count"] = draw.int(1, fe["gap_fill_max"] + (0 if jumped else 4))
+            if item["count"] > fe["gap_fill_max"]:
+                jumped = True
+                jump_at = slot
+        elif kind == "stray":
+            item["offset"] = draw.pick([-draw.int(9, 100000), draw.int(13, 1 << 40)])
+        errors.append(item)
+
+    # Outages shorter than the watchdog's own fill limit, so an unfired
+    # cluster never decides whether it stops
+    timing = {"outages": [], "gaps": []}
+    for _ in range(draw.int(0, 2)):
+        slot = free_slot(60, slots - 80, 40)
+        if slot is not None:
+            limit = min(plan["decim"], second["decim"]) * (min(plan["w"], second["w"]) + 8) - 1
+            timing["outages"].append({"at": slot, "length": draw.int(1, max(1, min(limit, 10)))})
+    for _ in range(draw.int(0, 4)):
+        slot = free_slot(20, slots - 40, 25)
+        if slot is not None:
+            most = (timeout - period) // 2 if watchdog else 20 * period
+            gaps[slot] = draw.int(1, max(1, most))
+    timing["gaps"] = [{"at": slot, "idle": idle} for slot, idle in sorted(gaps.items())]
+    timing["beat_idle"] = draw.pick([0, 0, 2, 8])
+    timing["jitter"] = draw.pick([0, 0, period // 16, period // 8])
+    if not watchdog and draw.chance(0.5):
+        slot = free_slot(60, slots - 100, 60)
+        if slot is not None:
+            timing["bursts"] = [{"from": slot, "count": draw.int(4, 24), "period": draw.int(NBEATS + 40, 200)}]
+
+    # Pulses away from the reserved slots, so none is cut by a quiet gap, and
+    # outside the blanking that follows reset, the plan change and a jump
+    delays = [max_delay, second_delay(plan, second, max_delay)]
+    blanked = [(0, blank_slots(plan, delays[0])), (change_at, change_at + blank_slots(second, delays[1]))]
+    if jump_at is not None:
+        current, delay = (plan, delays[0]) if jump_at < change_at else (second, delays[1])
+        blanked.append((jump_at, jump_at + blank_slots(current, delay)))
+    pulses = []
+    for _ in range(draw.int(3, 8)):
+        for _ in range(20):
+            slot = draw.int(60, slots - 60)
+            current, delay = (plan, delays[0]) if slot < change_at else (second, delays[1])
+            width = draw.pick([1, 1, 2, 2, 3, 4, 5, 6, 8, 10, 12, 16])
+            first = slot - (delay + width) * current["decim"]
+            last = slot + 8 * current["decim"]
+            if clear_of(slot, 12) and all(last < start or first > end for start, end in blanked):
+                reserved.append(slot)
+                pulses.append(
+                    {
+                        "at": slot,
+                        "trial": draw.int(current["ndm"] // 3, current["ndm"] - 1),
+                        "width": width,
+                        "snr": draw.real(12.0, 45.0, 1),
+                    }
+                )
+                break
+
+    rfi = {}
+    if draw.chance(0.4):
+        rfi["cw"] = {
+            "channels": draw.sample(list(range(NCHAN)), draw.int(1, 6)),
+            "amplitude": draw.real(1.0, 4.0, 2),
+            "period": draw.int(4, 32),
+            "duty": draw.real(0.2, 0.8, 2),
+        }
+    if draw.chance(0.4):
+        rfi["impulses"] = {"every": draw.int(60, 400), "amplitude": draw.real(2.0, 8.0, 2), "offset": draw.int(0, 59)}
+
+    dead = []
+    if draw.chance(0.3):
+        dead.append({"channel": draw.int(0, NCHAN - 1), "from": draw.int(50, slots - 50)})
+
+    # Register traffic: reads of stable registers under traffic, and at each
+    # quiet point the counters and STATUS, with a counter clear at one of them
+    accesses = []
+    for _ in range(draw.int(4, 12)):
+        slot = draw.int(0, slots - 1)
+        if slot in reserved:
+            continue
+        for _ in range(draw.int(1, 4)):
+            accesses.append(stable_read(draw, slot))
+    if draw.chance(0.5):
+        accesses.append({"after": draw.int(1, slots - 1), "kind": "W", "reg": "FE_DST_IP", "data": draw.int(0, (1 << 32) - 1)})
+    if draw.chance(0.5):
+        accesses.append({"after": draw.int(1, slots - 1), "kind": "W", "reg": "IRQ_ENABLE", "data": draw.int(0, 0x7F)})
+    clear_at = draw.pick([None, 0, 1])
+    for index, (slot, reads) in enumerate(zip(quiet, settle)):
+        for _ in range(reads):
+            accesses.append(stable_read(draw, slot))
+        for name in P.CNT:
+            if name not in P.CNT_UNPREDICTED:
+                accesses.append({"after": slot, "kind": "R", "reg": P.REG_CNT_BASE + 4 * P.CNT[name], "data": "model"})
+        epoch = STATUS_EPOCH if index == 0 else 0
+        accesses.append({"after": slot, "kind": "R", "reg": "STATUS", "data": STATUS_ACTIVE | epoch, "mask": STATUS_PLAN_BITS})
+        if clear_at == index:
+            accesses.append({"after": slot, "kind": "W", "reg": "CTRL", "data": P.CTRL_CNT_CLEAR})
+
+    # Bench timing, and a reset somewhere in the first half of the input
+    approximate_end = LEAD_IN + slots * period + sum(gaps.values())
+    bench = {
+        "sink_ready": draw.pick([100, 80, 50, 30]),
+        "axil_delay": axil_delay,
+        "reset_at": draw.int(LEAD_IN + 20 * period, approximate_end // 2),
+        "reset_len": draw.int(1, 20),
+    }
+    if draw.chance(0.5):
+        bench["gap_max"] = draw.int(1, 12)
+        bench["gap_pct"] = draw.int(1, 20)
+
+    # Bounds stretched by every hold-up the input has: gaps, outages and fills
+    lost = sum(outage["length"] for outage in timing["outages"])
+    slack = sum(gaps.values()) + lost * (period + timeout) + 2 * timeout + 16 * timing["jitter"] + 4 * period
+    if "bursts" in timing:
+        slack += 24 * period
+
+    return {
+        "name": f"random_{seed}",
+        "description": "Constrained-random plans, input errors, register traffic and a reset",
+        "build": "test",
+        "seed": seed,
+        "slots": slots,
+        "period": period,
+        "lead_in": LEAD_IN,
+        "band": {"f_lo": 1200.0, "f_hi": 1500.0, "max_delay": max_delay},
+        "plan": plan,
+        "plans": [{"after": change_at, "plan": change}],
+        "fe": fe,
+        "errors": errors,
+        "timing": timing,
+        "pulses": pulses,
+        "rfi": rfi,
+        "dead": dead,
+        "accesses": accesses,
+        "trigger_slack": slack,
+        "bench": bench,
+    }
+
+
+def stable_read(draw, slot):
+    if draw.chance(0.2):
+        return {"after": slot, "kind": "R", "reg": P.REG_COEF_BASE + 4 * draw.int(0, NCHAN - 1), "data": "model"}
+    name = draw.pick(STABLE_REGS)
+    return {"after": slot, "kind": "R", "reg": name, "data": "model"}

@@ -1,0 +1,367 @@
+import numpy as np
+import pytest
+
+from igz_model import params as P
+from igz_model.packet import (
+    InputFrame,
+    Link,
+    PacketFrontEnd,
+    build_frame,
+    check_frame,
+    frame_beats,
+    ones_complement_sum,
+    split_frames,
+)
+
+NCHAN = 32
+LINK = Link()
+
+
+def config(gap_fill_max=8, resync_run=1, period=0, timeout=0):
+    return P.FrontEndConfig(
+        gap_fill_max=gap_fill_max,
+        resync_run=resync_run,
+        period=period,
+        timeout=timeout,
+        dst_ip=LINK.dst_ip,
+        dst_port=LINK.dst_port,
+    )
+
+
+def powers_of(seq):
+    return (np.arange(NCHAN) * 7 + seq).astype(np.uint8)
+
+
+def frame(ordinal, seq, end, fault=None):
+    data, tuser = build_frame(powers_of(seq), seq, NCHAN, LINK, fault)
+    return InputFrame(ordinal, data, tuser, end - 11, end, end - 4)
+
+
+def front_end(**settings):
+    counters = P.Counters()
+    return PacketFrontEnd(NCHAN, config(**settings), counters), counters
+
+
+def sent(out):
+    return [(s.count, s.fill, s.resync) for s in out]
+
+
+def feed(fe, numbers, spacing=100):
+    return [sent(fe.receive(frame(k, n, 1000 + spacing * k))) for k, n in enumerate(numbers)]
+
+
+# FRAMES
+@pytest.mark.parametrize("nchan", [32, 64, 256])
+def test_frame_round_trip(nchan):
+    rng = np.random.default_rng(1)
+    powers = rng.integers(0, 256, nchan).astype(np.uint8)
+    data, tuser = build_frame(powers, 0x123456789ABC, nchan, LINK, {"seq_high": 0xBEEF})
+    assert len(data) == 58 + nchan
+    beats = frame_beats(data, tuser, 5, 0, rng)
+    assert beats[-1][3] == (1 << (len(data) % 8 or 8)) - 1
+    assert beats[0][4] & 0xFFFF == int.from_bytes(data[:2], "little")
+    (item,) = split_frames(beats)
+    assert item.data == data and item.end == 5 + len(beats) - 1
+    cause, seq, got = check_frame(item, nchan, config())
+    assert cause is None and seq == 0x123456789ABC
+    assert np.array_equal(got, powers)
+
+
+def test_other_beats_keep_and_user_are_ignored():
+    rng = np.random.default_rng(2)
+    data, tuser = build_frame(powers_of(3), 3, NCHAN, LINK)
+    (item,) = split_frames(frame_beats(data, tuser, 0, 2, rng, noise=True))
+    assert item.data == data
+    assert check_frame(item, NCHAN, config())[0] is None
+
+
+def test_header_checksum_sums_to_all_ones():
+    data, _ = build_frame(powers_of(9), 9, NCHAN, LINK, {"tos": 0x2E, "ttl": 3, "df": True})
+    assert ones_complement_sum(data[14:34]) == 0xFFFF
+
+
+CAUSES = [
+    ({}, None),
+    ({"df": True}, None),
+    ({"pad": 4}, None),
+    ({"length": 1518}, None),
+    ({"udp_csum": 0x1234, "beam": 9, "src_port": 7, "ident": 1}, None),
+    ({"mac_err": True}, "PKT_MAC_ERR"),
+    ({"runt": 57}, "PKT_LENGTH"),
+    ({"length": 1519}, "PKT_LENGTH"),
+    ({"ethertype": 0x86DD}, "PKT_ETHERTYPE"),
+    ({"ip_version": 6}, "PKT_IP_HDR"),
+    ({"ip_options": 1}, "PKT_IP_HDR"),
+    ({"mf": True}, "PKT_FRAGMENT"),
+    ({"frag_offset": 1}, "PKT_FRAGMENT"),
+    ({"bad_csum": True}, "PKT_IP_CSUM"),
+    ({"proto": 6}, "PKT_PROTO"),
+    ({"dst_ip": "10.0.0.3"}, "PKT_DST"),
+    ({"dst_port": 5001}, "PKT_DST"),
+    ({"ip_len_delta": 2}, "PKT_LENGTH"),
+    ({"udp_len_delta": -2}, "PKT_LENGTH"),
+    ({"cut": 1}, "PKT_LENGTH"),
+    ({"length": 58}, "PKT_LENGTH"),
+    ({"magic": 0}, "PKT_PAYLOAD"),
+    ({"version": 2}, "PKT_PAYLOAD"),
+    ({"nchan": 16}, "PKT_PAYLOAD"),
+    # the first cause in check order wins
+    ({"mac_err": True, "runt": 20}, "PKT_MAC_ERR"),
+    ({"runt": 40, "ethertype": 0x86DD}, "PKT_LENGTH"),
+    ({"ethertype": 0x86DD, "ip_options": 1}, "PKT_ETHERTYPE"),
+    ({"ip_version": 6, "mf": True}, "PKT_IP_HDR"),
+    ({"mf": True, "bad_csum": True}, "PKT_FRAGMENT"),
+    ({"bad_csum": True, "proto": 6}, "PKT_IP_CSUM"),
+    ({"proto": 6, "dst_ip": "10.0.0.3"}, "PKT_PROTO"),
+    ({"dst_port": 1, "udp_len_delta": 2}, "PKT_DST"),
+    ({"cut": 2, "magic": 0}, "PKT_LENGTH"),
+]
+
+
+@pytest.mark.parametrize("fault,cause", CAUSES)
+def test_drop_cause(fault, cause):
+    assert check_frame(frame(0, 5, 100, fault), NCHAN, config())[0] == cause
+
+
+def test_every_frame_counts_and_a_drop_changes_nothing_else():
+    fe, counters = front_end()
+    fe.receive(frame(0, 10, 100))
+    assert fe.receive(frame(1, 11, 200, {"bad_csum": True})) == []
+    assert fe.expected == 11
+    assert counters["PKT_FRAMES"] == 2 and counters["PKT_IP_CSUM"] == 1
+
+
+def test_reset_in_mid_frame_leaves_the_tail_as_a_frame():
+    rng = np.random.default_rng(3)
+    data, tuser = build_frame(powers_of(1), 1, NCHAN, LINK)
+    beats = frame_beats(data, tuser, 0, 0, rng)
+    (tail,) = split_frames(beats[3:])
+    assert tail.data == data[24:]
+    assert check_frame(tail, NCHAN, config())[0] == "PKT_ETHERTYPE"
+
+
+# REORDER WINDOW
+def test_first_valid_packet_sets_expected_without_fills():
+    fe, counters = front_end()
+    out = feed(fe, [500, 501, 497, 480])
+    assert out[:2] == [[(500, False, False)], [(501, False, False)]]
+    assert out[2] == [] and out[3] == []
+    assert counters["FE_LATE"] == 1 and counters["FE_STRAY"] == 1
+    assert counters["FE_GAP_FILL"] == 0
+
+
+def test_reordering_inside_the_window():
+    fe, counters = front_end()
+    out = feed(fe, [10, 12, 13, 14, 15, 16, 17, 18, 11])
+    assert all(step == [] for step in out[1:8])
+    assert out[8] == [(n, False, False) for n in range(11, 19)]
+    assert counters["FE_SPECTRA"] == 9
+
+
+def test_late_span_and_duplicates():
+    fe, counters = front_end()
+    feed(fe, [100, 102])
+    assert fe.receive(frame(2, 102, 1300)) == []  # already held
+    assert fe.receive(frame(3, 93, 1400)) == []  # E - 8
+    assert counters["FE_LATE"] == 2
+    assert fe.receive(frame(4, 92, 1500)) == []  # E - 9
+    assert counters["FE_STRAY"] == 1
+
+
+def test_slide_sends_held_numbers_and_fills_the_rest():
+    fe, counters = front_end(gap_fill_max=8)
+    feed(fe, [20])
+    feed(fe, [22, 24])
+    out = fe.receive(frame(3, 31, 2000))  # E = 21, the window becomes 24 .. 31
+    assert sent(out) == [(21, True, False), (22, False, False), (23, True, False), (24, False, False)]
+    assert fe.expected == 25 and 31 in fe.held
+    assert counters["FE_GAP_FILL"] == 2
+
+
+def test_slide_limit_follows_gap_fill_max():
+    fe, counters = front_end(gap_fill_max=2)
+    feed(fe, [20])
+    assert fe.receive(frame(1, 31, 2000)) == []  # E + 10 > E + 7 + 2
+    assert counters["FE_STRAY"] == 1
+    out = fe.receive(frame(2, 30, 2100))
+    assert sent(out) == [(21, True, False), (22, True, False)]
+
+
+def test_numbers_wrap_modulo_2_48():
+    fe, counters = front_end()
+    top = P.COUNT_MASK
+    out = feed(fe, [top - 1, top, 1, 0])
+    assert out[2] == [] and out[3] == [(0, False, False), (1, False, False)]
+
+
+def test_full_slots_drop_the_packet_and_nothing_else():
+    fe, counters = front_end()
+    fe.slot_limit = 3
+    fe.receive(frame(0, 10, 100))  # sent, its slot in use until read
+    feed_out = [fe.receive(frame(k, 10 + k, 100 + k)) for k in (2, 3, 4)]
+    assert feed_out[2] == [] and counters["PKT_FULL"] == 1
+    assert 14 not in fe.held and fe.expected == 11
+
+
+# HOLD TIMEOUT
+def arrive(fe, ordinal, seq, end):
+    """Make the fills that fall due before end, as the model run does, then take the frame."""
+    out = []
+    while fe.next_deadline() is not None and fe.next_deadline() < end:
+        out += fe.watchdog_fill(None) or []
+    return sent(out), sent(fe.receive(frame(ordinal, seq, end)))
+
+
+def test_deadlines_advance_one_period_per_number():
+    fe, counters = front_end(period=400, timeout=150)
+    fe.receive(frame(0, 10, 1000))
+    assert fe.next_deadline() == 1000 + 400 + 150
+    fill = fe.watchdog_fill(None)
+    assert sent(fill) == [(11, True, False)] and fill[0].timeout_fill
+    assert fe.next_deadline() == 1000 + 800 + 150  # two adjacent losses cost one timeout
+    assert counters["FE_TIMEOUT_FILL"] == 1
+
+
+def test_timeout_fill_sends_the_held_numbers_behind_it():
+    fe, counters = front_end(period=400, timeout=150)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 12, 1500))
+    out = fe.watchdog_fill(None)
+    assert sent(out) == [(11, True, False), (12, False, False)]
+    assert fe.next_deadline() == 1000 + 1200 + 150
+
+
+def test_a_packet_arriving_as_expected_is_due_at_arrival():
+    fe, counters = front_end(period=400, timeout=150)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 11, 1100))  # early
+    assert fe.next_deadline() == 1100 + 400 + 150
+    fe.receive(frame(2, 12, 1640))  # past its due time, inside the timeout
+    assert fe.next_deadline() == 1640 + 400 + 150
+
+
+def test_a_held_packet_never_moves_a_due_time():
+    fe, counters = front_end(period=400, timeout=150)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 12, 1100))
+    assert fe.next_deadline() == 1000 + 400 + 150
+    assert sent(fe.receive(frame(2, 11, 1200))) == [(11, False, False), (12, False, False)]
+    assert fe.next_deadline() == 1200 + 800 + 150
+
+
+def test_swapped_pair_costs_one_fill_and_no_more():
+    fe, counters = front_end(period=400, timeout=100)
+    assert arrive(fe, 0, 10, 1000) == ([], [(10, False, False)])
+    assert arrive(fe, 1, 12, 1400) == ([], [])
+    assert arrive(fe, 2, 11, 1800) == ([(11, True, False), (12, False, False)], [])
+    for k in range(3, 60):
+        assert arrive(fe, k, 10 + k, 1000 + 400 * k) == ([], [(10 + k, False, False)])
+    assert counters["FE_TIMEOUT_FILL"] == 1 and counters["FE_LATE"] == 1
+
+
+@pytest.mark.parametrize("spacing", [396, 404])
+def test_source_one_percent_off_the_period_makes_no_fill(spacing):
+    fe, counters = front_end(period=400, timeout=100)
+    for k in range(400):
+        assert arrive(fe, k, 10 + k, 1000 + spacing * k)[0] == []
+    assert counters["FE_TIMEOUT_FILL"] == 0 and counters["FE_SPECTRA"] == 400
+
+
+def test_numbers_leaving_by_a_slide_are_due_when_sent():
+    fe, counters = front_end(period=400, timeout=150)
+    feed(fe, [20, 22, 24])
+    fe.receive(frame(3, 31, 1350))  # 21 .. 23 leave, 24 is sent as the new E
+    assert fe.expected == 25
+    assert fe.next_deadline() == 1350 + 800 + 150
+
+
+def test_hold_timeout_stops_at_gap_fill_max_without_plan():
+    fe, counters = front_end(gap_fill_max=3, period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    made = 0
+    while fe.next_deadline() is not None and made < 20:
+        if fe.watchdog_fill(None) is not None:
+            made += 1
+    assert made == 3 and counters["FE_TIMEOUT_FILL"] == 3
+
+
+def test_after_a_stop_the_next_arrival_as_expected_restarts_the_deadlines():
+    fe, counters = front_end(gap_fill_max=3, period=400, timeout=100)
+    arrive(fe, 0, 10, 1000)
+    assert arrive(fe, 1, 15, 4000) == ([(11, True, False), (12, True, False), (13, True, False)], [])
+    assert fe.next_deadline() is None and fe.expected == 14
+    assert arrive(fe, 2, 14, 4400) == ([], [(14, False, False), (15, False, False)])
+    assert fe.next_deadline() == 4400 + 800 + 100
+    assert counters["FE_TIMEOUT_FILL"] == 3
+
+
+def test_no_hold_timeout_with_period_zero():
+    fe, counters = front_end(period=0, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    assert fe.next_deadline() is None
+
+
+# RESYNCHRONIZATION
+def test_run_completes_once_expected_is_overdue():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 1000, 1000))
+    assert arrive(fe, 1, 5, 1200) == ([], [])
+    assert arrive(fe, 2, 6, 1300) == ([], [])  # count reached, 1001 not yet overdue
+    assert counters["FE_STRAY"] == 2
+    assert arrive(fe, 3, 7, 1600) == ([(1001, True, False)], [(7, False, True)])
+    assert fe.expected == 8 and counters["FE_RESYNC"] == 1
+    assert fe.next_deadline() == 1600 + 400 + 100
+
+
+def test_run_completes_after_the_watchdog_stopped_at_its_limit():
+    fe, counters = front_end(gap_fill_max=3, period=400, timeout=100)
+    fe.receive(frame(0, 1000, 1000))
+    fills, _ = arrive(fe, 1, 90000, 20000)
+    assert len(fills) == 3 and fe.next_deadline() is None
+    assert arrive(fe, 2, 90001, 20400) == ([], [(90001, False, True)])
+    assert counters["FE_STRAY"] == 1 and counters["FE_RESYNC"] == 1
+    assert fe.next_deadline() == 20400 + 400 + 100
+
+
+def test_run_started_before_the_stop_completes_after_it():
+    fe, counters = front_end(gap_fill_max=1, period=400, timeout=100)
+    fe.receive(frame(0, 1000, 1000))
+    assert arrive(fe, 1, 70000, 1450) == ([], [])
+    assert arrive(fe, 2, 70001, 1480) == ([], [])  # 1001 due at 1400, overdue from 1500
+    assert arrive(fe, 3, 70002, 2200)[0] == [(1001, True, False)]  # the fill at 1500, stopped at 1900
+    assert counters["FE_RESYNC"] == 1 and fe.expected == 70003
+
+
+def test_stale_pair_during_live_traffic_is_dropped():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 1000, 1000))
+    assert fe.receive(frame(1, 500, 1100)) == []
+    assert fe.receive(frame(2, 501, 1150)) == []
+    assert sent(fe.receive(frame(3, 1001, 1390))) == [(1001, False, False)]
+    assert fe.receive(frame(4, 502, 1450)) == []  # the live packet cleared the run
+    assert counters["FE_STRAY"] == 3 and counters["FE_RESYNC"] == 0
+
+
+def test_count_alone_decides_with_period_zero():
+    fe, counters = front_end(resync_run=2)
+    out = feed(fe, [50, 51, 9000, 9001, 9002])
+    assert out[2:4] == [[], []]
+    assert out[4] == [(9002, False, True)]
+
+
+def test_resync_sends_held_numbers_before_the_marked_packet():
+    fe, counters = front_end()
+    out = feed(fe, [50, 53, 9000, 9001])
+    assert out[3] == [(51, True, False), (52, True, False), (53, False, False), (9001, False, True)]
+    assert counters["FE_GAP_FILL"] == 2 and counters["FE_SPECTRA"] == 3
+    assert fe.expected == 9002
+
+
+def test_completing_packet_without_a_slot_leaves_the_run():
+    fe, counters = front_end()
+    fe.slot_limit = 1
+    feed(fe, [50])  # its slot stays in use while the search reads it
+    assert fe.receive(frame(1, 9000, 1001)) == []
+    assert fe.receive(frame(2, 9001, 1002)) == []
+    assert counters["PKT_FULL"] == 1 and counters["FE_STRAY"] == 1 and counters["FE_RESYNC"] == 0
+    assert fe.run_next == 9001
