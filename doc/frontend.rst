@@ -298,15 +298,42 @@ packet that a resynchronization flushes is counted as data in
 Hold timeout
 ~~~~~~~~~~~~
 
-A timer holds the time left to the deadline of ``E`` (its due time plus
-``FE_TIMEOUT``). When a decision at cycle ``t`` sends ``m`` numbers on, the
-deadline of the new ``E`` becomes the smaller of the old deadline plus
-``m x FE_PERIOD`` and ``t + FE_PERIOD + FE_TIMEOUT``, which is the due-time
-rule of the interface applied to each number sent. The product is formed in
-the two cycles after the decision, so deadlines are exact for ``FE_PERIOD`` of
-3 or more. The first packet after reset or a resynchronization sets the
-deadline to ``t + FE_PERIOD + FE_TIMEOUT``, and so does writing a nonzero
-``FE_PERIOD`` while the watchdog is off.
+The deadline of ``E`` is its due time plus ``FE_TIMEOUT``. We keep the time
+left to it in two parts, a timer and a count of whole periods owed, so the
+deadline is ``timer + owed x FE_PERIOD`` cycles away. The timer counts down
+by one per cycle, and at zero it is reloaded with ``FE_PERIOD - 1`` while a
+period is owed. Every event that moves ``E`` sets both parts in the cycle
+after it, from the table below, so the due-time rule of the interface needs
+no multiplier. Here ``t`` is the decision or fill cycle and ``m`` is the
+number of numbers sent on.
+
+.. list-table:: Deadline of the new ``E``
+   :header-rows: 1
+
+   * - event at cycle ``t``
+     - deadline
+     - timer, owed
+   * - the packet numbered ``E`` arrives
+     - ``t + FE_TIMEOUT + m x FE_PERIOD``
+     - ``FE_PERIOD + FE_TIMEOUT - 1``, ``m - 1``
+   * - timeout fill
+     - ``t + m x FE_PERIOD``
+     - ``FE_PERIOD - 1``, ``m - 1``
+   * - slide, first packet after reset, resynchronization
+     - ``t + FE_PERIOD + FE_TIMEOUT``
+     - ``FE_PERIOD + FE_TIMEOUT - 1``, 0
+   * - packet held ahead of ``E``
+     - unchanged
+     - unchanged
+
+A fill is made at the deadline of ``E``, or later when it has to wait, and
+its row counts from the cycle in which it is made. Held numbers
+sent along with ``E`` keep the chain of due times one period apart, and only a
+slide or a resynchronization makes their send time the due time. The sums
+of the hold-timeout settings are formed over four register stages, so a write
+of ``FE_PERIOD`` or ``FE_TIMEOUT`` takes effect four cycles later, and writing
+a nonzero ``FE_PERIOD`` while the watchdog is off puts the deadline ``5 +
+FE_PERIOD + FE_TIMEOUT`` cycles after the write.
 
 A timeout fill for ``E`` is made in the first cycle at or after its deadline in
 which
@@ -348,6 +375,28 @@ few idle cycles at most. A slot is freed when the last channel of its
 spectrum is taken, or at the decision when its packet is not held. The slot
 offered to the parser is the lowest free one, and it is registered.
 
+Timing
+~~~~~~
+
+The 48-bit arithmetic is kept off the decision path, because synthesis builds
+wide adders as ripple chains. ``s - E`` is formed by carry select: the low
+eight bits are subtracted and the upper 40 are only compared with those of
+``E``, ``E + 1`` and ``E - 1``. The neighbours come from flags of all-ones and
+all-zeros bytes of ``E``, registered in the cycle after ``E`` moves. An
+advance writes the low byte of ``E`` at once and adds its carry to the upper
+part in the next cycle. ``E`` never moves in two cycles in a row, and never in
+the cycle before a packet reaches the subtraction, so neither the flags nor
+the upper part are read while stale. ``s + 1`` and the count of the next fill
+take their carries from byte flags registered a cycle earlier in the same way.
+The window's held bits are also kept in a register aligned to ``E``, and the
+timer's zero flag is registered beside it.
+
+Synthesis of ``igz_prx`` at ``NCHAN = 256`` against the slow-corner library,
+with ideal clocks and before repair, meets the 10.4 ns clock with 0.07 ns of
+slack and no failing endpoint. The worst path runs from the release queue
+read pointer through the head fill count to ``slot_fills_r``. The unit has not
+been placed on its own.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -362,15 +411,17 @@ the output stalled, releases draining while packets arrive at line rate, a
 short fill range with ``RESYNC_RUN = 0``, single, adjacent and displaced
 losses under the hold timeout, stale packets between live ones, an outage to
 the fill limit followed by a source restart, the plan limit on fills in a
-row, loss of the first packets after reset, reset in mid-traffic, and 200
-random packets with and without the timeout.
+row, a source slower than ``FE_PERIOD`` followed by a swapped pair under the
+hold timeout, loss of the first packets after reset, reset in mid-traffic,
+and 200 random packets with and without the timeout.
 
 The invariants of the window are concurrent assertions in the RTL, written as
 one expression each so that the proof takes the same text. They state that
 every slot in use has exactly one owner, that every held entry carries the
 number of its place in the line, that numbers enter the release queue and
 leave the output in order, that a fill never takes the number of a held
-packet, and that every valid packet is either taken or counted under exactly
+packet, that a value registered a cycle late is never read while stale, and
+that every valid packet is either taken or counted under exactly
 one drop cause (``FE_LATE``, ``FE_STRAY`` or ``PKT_FULL``). ``make formal``
 proves them for all time with SymbiYosys, by k-induction of depth 3, at a
 window of 2 and of 4 with twice as many slots, ``GAP_LIMIT`` equal to the

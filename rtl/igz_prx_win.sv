@@ -57,19 +57,49 @@ module igz_prx_win
   localparam int unsigned GAP_W = 4;
   localparam int unsigned RUN_LEN_W = 5;
   localparam int unsigned TIMER_W = 25;
-  localparam int unsigned SUM_W = TIMER_W + STEP_W + 1;
   localparam int unsigned FILLS_W = 16;  // fills queued, the hold timeout waits at 2^15
   localparam int unsigned WD_RUN_W = 13;  // timeout fills since the last packet sent as data
   localparam int unsigned LIMIT_W = 13;
   localparam int unsigned PF_DEPTH = 4;  // prefetched payload words
   localparam int unsigned PF_W = $clog2(PF_DEPTH);
   localparam int unsigned PKT_SPACING = (GAP_LIMIT + 1 > WINDOW) ? GAP_LIMIT + 1 : WINDOW;
+  localparam int unsigned SEQ_LOW_W = (SEQ_W >= 16) ? 8 : SEQ_W - 2;  // carry-select split
+  localparam int unsigned SEQ_HIGH_W = SEQ_W - SEQ_LOW_W;
+  localparam int unsigned SEQ_GROUPS = (SEQ_W + SEQ_LOW_W - 1) / SEQ_LOW_W;
+  localparam int unsigned TOP_LOW_W = TIMER_W / 2;
 
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [SEQ_LOW_W-1:0] seq_low_t;
+  typedef logic [SEQ_HIGH_W-1:0] seq_high_t;
+  typedef logic [SEQ_GROUPS-1:0] seq_groups_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LINE_W-1:0] line_idx_t;
   typedef logic [FILLS_W-1:0] fills_t;
   typedef logic [63:0] word_t;
+
+  // Wide increments take their carries from flags of all-ones groups, which
+  // are registered a cycle ahead. Synthesis turns a plain 48-bit increment
+  // into a ripple chain that misses the clock.
+  function automatic seq_groups_t seq_group_ones(seq_t value);
+    seq_group_ones = '1;
+    for (int unsigned i = 0; i < SEQ_W; i++) begin
+      if (value[i] == 1'b0) seq_group_ones[i/SEQ_LOW_W] = 1'b0;
+    end
+  endfunction
+
+  function automatic seq_t seq_increment(seq_t value, seq_groups_t group_ones);
+    logic carry;
+    for (int unsigned i = 0; i < SEQ_W; i++) begin
+      carry = 1'b1;
+      for (int unsigned group = 0; group < i / SEQ_LOW_W; group++) begin
+        carry = carry & group_ones[group];
+      end
+      for (int unsigned j = (i / SEQ_LOW_W) * SEQ_LOW_W; j < i; j++) begin
+        carry = carry & value[j];
+      end
+      seq_increment[i] = value[i] ^ carry;
+    end
+  endfunction
 
   // ==========================================================================
   // STATE
@@ -80,7 +110,18 @@ module igz_prx_win
   logic [GAP_W-1:0] gap_max_r;
   logic [RUN_LEN_W-1:0] run_needed_r;
   logic [TIMER_W-1:0] period_r;
+  logic [TIMER_W-1:0] timeout_r;
+  logic [TIMER_W-1:0] period_less_r;  // FE_PERIOD - 1
+  logic [TOP_LOW_W:0] top_low_r;  // FE_PERIOD + FE_TIMEOUT in two halves
+  logic [TIMER_W-TOP_LOW_W-1:0] top_high_r;
+  logic [TIMER_W-1:0] top_sum_r;
   logic [TIMER_W-1:0] top_r;  // FE_PERIOD + FE_TIMEOUT
+  logic [TIMER_W-1:0] top_less_r;  // FE_PERIOD + FE_TIMEOUT - 1
+  logic top_zero_r;
+  logic top_less_zero_r;
+  logic period_less_zero_r;
+  logic period_on_r;  // FE_PERIOD nonzero, in step with the sums above
+  logic period_on_late_r;
   logic [LIMIT_W-1:0] limit_r;
   logic wd_cfg_on_r;
   logic wd_on_r;
@@ -104,6 +145,7 @@ module igz_prx_win
   logic st1_claimed_r;
   slot_t st1_slot_r;
   seq_t st1_seq_r;
+  seq_groups_t st1_group_ones_r;
   logic st2_valid_r;
   logic st2_ok_r;
   logic st2_claimed_r;
@@ -120,6 +162,12 @@ module igz_prx_win
   logic e_valid_nxt;
   seq_t e_r;
   seq_t e_nxt;
+  seq_groups_t e_group_ones_r;
+  seq_groups_t e_group_zeros_r;
+  logic e_moved_r;  // E was written last cycle, so the two above are stale
+  logic e_carry_r;  // carry into the upper part of E, added a cycle late
+  logic e_carry_nxt;
+  seq_t e_now;  // E with that carry added
   line_idx_t e_idx_r;
   line_idx_t e_idx_nxt;
   line_idx_t r_idx_r;
@@ -133,19 +181,21 @@ module igz_prx_win
   logic run_fill_nxt;
 
   // Line of numbers: pending release below E, the window from E on
+  logic [WINDOW-1:0] ahead_r;
+  logic [WINDOW-1:0] ahead_nxt;
   logic [LINE-1:0] line_held_r;
   logic [LINE-1:0] line_held_nxt;
   logic [LINE-1:0] line_timeout_r;
   logic [LINE-1:0] line_timeout_nxt;
   slot_t line_slot_r[LINE];
 
-  // Hold timeout
+  // Hold timeout. The deadline of E is timer_r + owed_r x FE_PERIOD cycles away.
   logic [TIMER_W-1:0] timer_r;
   logic [TIMER_W-1:0] timer_nxt;
-  logic upd1_r;
-  logic upd2_r;
-  logic [STEP_W-1:0] step_r;
-  logic [SUM_W-1:0] step_time_r;
+  logic timer_zero_r;
+  logic timer_zero_nxt;
+  logic [STEP_W-1:0] owed_r;
+  logic [STEP_W-1:0] owed_nxt;
   logic [WD_RUN_W-1:0] wd_run_r;
   logic [WD_RUN_W-1:0] wd_run_nxt;
 
@@ -176,7 +226,9 @@ module igz_prx_win
   logic cur_resync_r;
   seq_t cur_count_r;
   slot_t cur_slot_r;
-  seq_t out_next_r;
+  seq_groups_t cur_group_ones_r;
+  seq_t out_next_r;  // one above cur_count_r, a cycle behind it
+  logic out_stale_r;
   logic out_valid_r;
   spec_t out_spec_r;
   logic out_data_r;
@@ -189,18 +241,49 @@ module igz_prx_win
   // ==========================================================================
   // DECISION PIPELINE
   // ==========================================================================
-  seq_t st1_diff;
   logic st1_pkt;
   logic st2_pkt;
   logic done_pkt;
+  logic [SEQ_LOW_W:0] st1_low_diff;
+  logic st1_borrow;
+  seq_high_t st1_high;
+  logic st1_high_zero;  // upper part of s - E is zero
+  logic st1_high_ones;  // upper part of s - E is all ones
+  seq_t st1_seq_next;
 
   assign done_pkt = i_done && i_done_ok;
   assign st1_pkt  = st1_valid_r && st1_ok_r;
   assign st2_pkt  = st2_valid_r && st2_ok_r;
 
-  // E cannot move between this stage and the decision, because the hold
-  // timeout waits while a packet is in the pipeline.
-  assign st1_diff = st1_seq_r - e_r;
+  // Neighbours of the upper part of E, from group flags a cycle behind it
+  /* verilator lint_off UNUSEDSIGNAL */  // the upper part of E only
+  seq_t e_high_wide_up;
+  seq_t e_high_wide_down;
+  /* verilator lint_on UNUSEDSIGNAL */
+  seq_high_t e_high_up;
+  seq_high_t e_high_down;
+
+  assign e_high_wide_up = seq_increment(
+      {e_r[SEQ_W-1:SEQ_LOW_W], seq_low_t'('1)}, {e_group_ones_r[SEQ_GROUPS-1:1], 1'b1}
+  );
+  assign e_high_wide_down = seq_increment(
+      {~e_r[SEQ_W-1:SEQ_LOW_W], seq_low_t'('1)}, {e_group_zeros_r[SEQ_GROUPS-1:1], 1'b1}
+  );
+  assign e_high_up = e_high_wide_up[SEQ_W-1:SEQ_LOW_W];
+  assign e_high_down = ~e_high_wide_down[SEQ_W-1:SEQ_LOW_W];
+
+  // s - E by carry select: the low part is subtracted, the upper part only
+  // compared with E and its neighbours. E cannot move between this stage and
+  // the decision, nor in the cycle before it, because the hold timeout waits
+  // while a packet is in the pipeline.
+  assign st1_low_diff = {1'b0, st1_seq_r[SEQ_LOW_W-1:0]} - {1'b0, e_r[SEQ_LOW_W-1:0]};
+  assign st1_borrow = st1_low_diff[SEQ_LOW_W];
+  assign st1_high = st1_seq_r[SEQ_W-1:SEQ_LOW_W];
+  assign st1_high_zero = st1_borrow ? (st1_high == e_high_up) :
+      (st1_high == e_r[SEQ_W-1:SEQ_LOW_W]);
+  assign st1_high_ones = st1_borrow ? (st1_high == e_r[SEQ_W-1:SEQ_LOW_W]) :
+      (st1_high == e_high_down);
+  assign st1_seq_next = seq_increment(st1_seq_r, st1_group_ones_r);
 
   // ==========================================================================
   // CLASSIFICATION
@@ -220,12 +303,9 @@ module igz_prx_win
   logic take;
   logic free_done;
 
-  always_comb begin
-    ahead = '0;
-    for (int unsigned j = 0; j < WINDOW; j++) begin
-      ahead[j] = line_held_r[e_idx_r+line_idx_t'(j)];
-    end
-  end
+  // The window is also kept aligned to E in ahead_r, to keep the line
+  // multiplexers off the decision path
+  assign ahead = REACH'(ahead_r);
 
   assign pos_in_window = (32'(st2_pos_r) < WINDOW);
 
@@ -253,16 +333,15 @@ module igz_prx_win
   logic wd_may_fill;
   logic expired;  // the deadline of E has passed
   logic fire;
-  logic frozen;
 
   assign pending_empty = (r_idx_r == e_idx_r);
-  assign expired = e_valid_r && wd_cfg_on_r && wd_on_r && (timer_r == '0) && !upd1_r && !upd2_r;
+  assign expired = e_valid_r && wd_cfg_on_r && wd_on_r && timer_zero_r && (owed_r == '0);
   assign wd_may_fill = (wd_run_r < WD_RUN_W'(gap_max_r)) || i_trig_pending ||
       (i_plan_active && (wd_run_r < limit_r));
 
   // A fill waits while a packet is on its way to a decision and while the
   // last decision is still being released, so one decision is made per cycle
-  // and the deadline of E is settled when it is read.
+  // and E never moves in two cycles in a row.
   assign fire = expired && !done_pkt && !st1_pkt && !st2_pkt && pending_empty && wd_may_fill &&
       !tail_fills_r[FILLS_W-1];
 
@@ -278,6 +357,8 @@ module igz_prx_win
   logic [STEP_W-1:0] flush;  // numbers up to the highest held one
   logic advance;
   logic restart;
+  logic arrive;  // the packet numbered E arrives
+  logic rebase;  // E follows a packet sent now
 
   always_comb begin
     place_mask = '0;
@@ -315,10 +396,18 @@ module igz_prx_win
   assign restart = (cls_first || run_done) && take;
   assign advance = ((cls_hold || cls_slide) && take) || fire;
 
+  // A restart empties the window, any other move of E shifts it by the
+  // numbers that leave
+  assign ahead_nxt = restart ? '0 : WINDOW'((ahead | place_mask) >> step);
+  assign arrive = cls_hold && take && (st2_pos_r == '0);
+  assign rebase = restart || (cls_slide && take);
+
   // ==========================================================================
   // SEQUENCE STATE
   // ==========================================================================
   line_idx_t place_idx;
+  logic [SEQ_LOW_W:0] e_low_sum;
+  seq_t e_advanced;  // upper part still to be carried into
   logic drain;
   logic drain_held;
   logic drain_timeout;
@@ -327,6 +416,12 @@ module igz_prx_win
   assign place_idx = run_done ? e_idx_r + line_idx_t'(flush) :
       cls_first ? e_idx_r : e_idx_r + line_idx_t'(st2_pos_r);
 
+  // An advance writes the low part of E and leaves the carry into the upper
+  // part to the next cycle, in which nothing reads E.
+  assign e_low_sum = {1'b0, e_r[SEQ_LOW_W-1:0]} + (SEQ_LOW_W + 1)'(step);
+  assign e_advanced = {e_r[SEQ_W-1:SEQ_LOW_W], e_low_sum[SEQ_LOW_W-1:0]};
+  assign e_now = {e_carry_r ? e_high_up : e_r[SEQ_W-1:SEQ_LOW_W], e_r[SEQ_LOW_W-1:0]};
+
   assign drain = !pending_empty;
   assign drain_held = line_held_r[r_idx_r];
   assign drain_timeout = line_timeout_r[r_idx_r];
@@ -334,7 +429,8 @@ module igz_prx_win
 
   always_comb begin
     e_valid_nxt = e_valid_r;
-    e_nxt = e_r;
+    e_nxt = e_now;
+    e_carry_nxt = 1'b0;
     e_idx_nxt = e_idx_r;
     line_held_nxt = line_held_r;
     line_timeout_nxt = line_timeout_r;
@@ -362,7 +458,8 @@ module igz_prx_win
       e_nxt = st2_seq_next_r;
       e_idx_nxt = place_idx + 1'b1;
     end else if (advance) begin
-      e_nxt = e_r + seq_t'(step);
+      e_nxt = e_advanced;
+      e_carry_nxt = e_low_sum[SEQ_LOW_W];
       e_idx_nxt = e_idx_r + line_idx_t'(step);
     end
 
@@ -399,35 +496,39 @@ module igz_prx_win
     end
   end
 
-  // Deadline of E, frozen for the two cycles that fold in a release
-  logic [SUM_W-1:0] step_time;
-  logic [SUM_W-1:0] step_sum;
-  logic [SUM_W-1:0] step_min;
-
-  assign frozen   = (advance && (step != '0)) || upd1_r;
-  assign step_sum = SUM_W'(timer_r) + step_time_r;
-  assign step_min = (step_sum < SUM_W'(top_r)) ? step_sum : SUM_W'(top_r);
-
-  // Step count times FE_PERIOD, by shifts and adds over the few bits of the count
-  always_comb begin
-    step_time = '0;
-    for (int unsigned bit_index = 0; bit_index < STEP_W; bit_index++) begin
-      if (step_r[bit_index]) begin
-        step_time = step_time + (SUM_W'(period_r) << bit_index);
-      end
-    end
-  end
-
+  // Deadline of E. A packet that arrives as E is due at once, a number sent
+  // by a slide or a resynchronization is due when it is sent, and every other
+  // number one FE_PERIOD after the one before it. A fill is made only at a
+  // deadline, so its successors count whole periods from there. The zero
+  // flag of the timer is registered beside it to keep the 25-bit compare off
+  // the fill decision.
   always_comb begin
     timer_nxt = timer_r;
+    timer_zero_nxt = timer_zero_r;
+    owed_nxt = owed_r;
     if (wd_cfg_on_r && !wd_on_r) begin
       timer_nxt = top_r;
-    end else if (restart) begin
-      timer_nxt = top_r - 1'b1;
-    end else if (upd2_r) begin
-      timer_nxt = (step_min >= SUM_W'(3)) ? TIMER_W'(step_min - SUM_W'(3)) : '0;
-    end else if (!frozen && (timer_r != '0)) begin
+      timer_zero_nxt = top_zero_r;
+      owed_nxt = '0;
+    end else if (rebase) begin
+      timer_nxt = top_less_r;
+      timer_zero_nxt = top_less_zero_r;
+      owed_nxt = '0;
+    end else if (arrive) begin
+      timer_nxt = top_less_r;
+      timer_zero_nxt = top_less_zero_r;
+      owed_nxt = step - 1'b1;
+    end else if (fire) begin
+      timer_nxt = period_less_r;
+      timer_zero_nxt = period_less_zero_r;
+      owed_nxt = step - 1'b1;
+    end else if (!timer_zero_r) begin
       timer_nxt = timer_r - 1'b1;
+      timer_zero_nxt = (timer_r == TIMER_W'(1));
+    end else if (owed_r != '0) begin
+      timer_nxt = period_less_r;
+      timer_zero_nxt = period_less_zero_r;
+      owed_nxt = owed_r - 1'b1;
     end
   end
 
@@ -474,13 +575,23 @@ module igz_prx_win
 
   assign out_free = out_valid_r && i_spec_ready && out_spec_r.last && out_data_r;
 
+  // Tail fills: one may start and one may be added in the same cycle
+  logic   tail_taken;
+  logic   tail_added;
+  fills_t tail_fills_less;
+
+  assign tail_taken = start && start_fill && q_empty;
+  assign tail_added = drain && !drain_held;
+  assign tail_fills_less = tail_fills_r - 1'b1;
+
   always_comb begin
     tail_fills_nxt = tail_fills_r;
-    if (start && start_fill && q_empty) begin
-      tail_fills_nxt = tail_fills_r - 1'b1;
-    end
-    if (drain) begin
-      tail_fills_nxt = drain_held ? '0 : tail_fills_nxt + 1'b1;
+    if (drain && drain_held) begin
+      tail_fills_nxt = '0;
+    end else if (tail_added && !tail_taken) begin
+      tail_fills_nxt = tail_fills_r + 1'b1;
+    end else if (tail_taken && !tail_added) begin
+      tail_fills_nxt = tail_fills_less;
     end
   end
 
@@ -569,6 +680,8 @@ module igz_prx_win
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= 1'b0;
+      period_on_r <= 1'b0;
+      period_on_late_r <= 1'b0;
       wd_cfg_on_r <= 1'b0;
       wd_on_r <= 1'b0;
       busy_r <= '0;
@@ -584,10 +697,14 @@ module igz_prx_win
       run_len_r <= '0;
       run_fill_r <= 1'b0;
       line_held_r <= '0;
+      ahead_r <= '0;
       line_timeout_r <= '0;
       timer_r <= '0;
-      upd1_r <= 1'b0;
-      upd2_r <= 1'b0;
+      timer_zero_r <= 1'b1;
+      owed_r <= '0;
+      e_moved_r <= 1'b1;
+      e_carry_r <= 1'b0;
+      out_stale_r <= 1'b1;
       wd_run_r <= '0;
       q_wr_r <= '0;
       q_rd_r <= '0;
@@ -601,14 +718,15 @@ module igz_prx_win
       pf_count_r <= '0;
       busy_out_r <= 1'b0;
       out_ch_r <= '0;
-      out_next_r <= '0;
       out_valid_r <= 1'b0;
       out_data_r <= 1'b0;
       ev_r <= '0;
       full_r <= 1'b0;
     end else begin
       live_r <= 1'b1;
-      wd_cfg_on_r <= (i_fe_cfg.period != '0);
+      period_on_r <= (period_r != '0);
+      period_on_late_r <= period_on_r;
+      wd_cfg_on_r <= period_on_late_r;
       wd_on_r <= wd_cfg_on_r;
       busy_r <= busy_nxt;
       writing_r <= writing_nxt;
@@ -627,10 +745,14 @@ module igz_prx_win
       run_len_r <= run_len_nxt;
       run_fill_r <= run_fill_nxt;
       line_held_r <= line_held_nxt;
+      ahead_r <= ahead_nxt;
       line_timeout_r <= line_timeout_nxt;
       timer_r <= timer_nxt;
-      upd1_r <= advance && (step != '0) && !restart;
-      upd2_r <= upd1_r;
+      timer_zero_r <= timer_zero_nxt;
+      owed_r <= owed_nxt;
+      e_moved_r <= restart || (advance && (step != '0));
+      e_carry_r <= e_carry_nxt;
+      out_stale_r <= start;
       wd_run_r <= wd_run_nxt;
       if (drain && drain_held) begin
         q_wr_r <= q_wr_r + 1'b1;
@@ -657,7 +779,6 @@ module igz_prx_win
       if (start) begin
         busy_out_r <= 1'b1;
         out_ch_r   <= CH_W'(1);
-        out_next_r <= emit_count + 1'b1;
       end else if (out_load && busy_out_r && emit) begin
         out_ch_r <= out_ch_r + 1'b1;
         if (emit_last) begin
@@ -681,7 +802,16 @@ module igz_prx_win
         i_fe_cfg.gap_fill_max;
     run_needed_r <= (i_fe_cfg.resync_run == '0) ? RUN_LEN_W'(1) : RUN_LEN_W'(i_fe_cfg.resync_run);
     period_r <= TIMER_W'(i_fe_cfg.period);
-    top_r <= TIMER_W'(i_fe_cfg.period) + TIMER_W'(i_fe_cfg.timeout);
+    timeout_r <= TIMER_W'(i_fe_cfg.timeout);
+    period_less_r <= period_r - 1'b1;
+    period_less_zero_r <= (period_r == TIMER_W'(1));
+    top_low_r <= period_r[TOP_LOW_W-1:0] + timeout_r[TOP_LOW_W-1:0];
+    top_high_r <= period_r[TIMER_W-1:TOP_LOW_W] + timeout_r[TIMER_W-1:TOP_LOW_W];
+    top_sum_r <= {top_high_r + top_low_r[TOP_LOW_W], top_low_r[TOP_LOW_W-1:0]};
+    top_r <= top_sum_r;
+    top_zero_r <= (top_sum_r == '0);
+    top_less_r <= top_sum_r - 1'b1;
+    top_less_zero_r <= (top_sum_r == TIMER_W'(1));
     limit_r <= LIMIT_W'(i_plan.decim * (LIMIT_W'(i_plan.clus_w) + LIMIT_W'(DELAY_MARGIN)));
     free_slot_r <= offer_slot;
     if (i_claim) begin
@@ -692,18 +822,21 @@ module igz_prx_win
     st1_claimed_r <= i_done_claimed;
     st1_slot_r <= claim_slot_r;
     st1_seq_r <= i_done_seq[SEQ_W-1:0];
+    st1_group_ones_r <= seq_group_ones(i_done_seq[SEQ_W-1:0]);
 
     st2_ok_r <= st1_ok_r;
     st2_claimed_r <= st1_claimed_r;
     st2_slot_r <= st1_slot_r;
     st2_seq_r <= st1_seq_r;
-    st2_seq_next_r <= st1_seq_r + 1'b1;
-    st2_near_r <= (st1_diff < seq_t'(REACH));
-    st2_behind_r <= &st1_diff[SEQ_W-1:WIN_W];
-    st2_pos_r <= st1_diff[POS_W-1:0];
+    st2_seq_next_r <= st1_seq_next;
+    st2_near_r <= st1_high_zero && (32'(st1_low_diff[SEQ_LOW_W-1:0]) < REACH);
+    st2_behind_r <= st1_high_ones && (&st1_low_diff[SEQ_LOW_W-1:WIN_W]);
+    st2_pos_r <= st1_low_diff[POS_W-1:0];
     st2_run_hit_r <= run_valid_r && (st1_seq_r == run_next_r);
 
     e_r <= e_nxt;
+    e_group_ones_r <= seq_group_ones(e_now);
+    e_group_zeros_r <= seq_group_ones(~e_now);
     run_next_r <= run_next_nxt;
     if (take) begin
       line_slot_r[place_idx] <= st2_slot_r;
@@ -711,13 +844,9 @@ module igz_prx_win
       slot_resync_r[st2_slot_r] <= run_done;
     end
 
-    step_r <= step;
-    step_time_r <= step_time;
-
     if (drain && drain_held) begin
       q_slot_r[q_wr_r[SLOT_W-1:0]] <= drain_slot;
-      slot_fills_r[drain_slot] <= (start && start_fill && q_empty) ? tail_fills_r - 1'b1 :
-          tail_fills_r;
+      slot_fills_r[drain_slot] <= tail_taken ? tail_fills_less : tail_fills_r;
     end
     if (start && start_fill && !q_empty) begin
       slot_fills_r[head_slot] <= head_fills - 1'b1;
@@ -735,11 +864,13 @@ module igz_prx_win
     end
 
     if (start) begin
-      cur_fill_r   <= start_fill;
+      cur_fill_r <= start_fill;
       cur_resync_r <= emit_resync;
-      cur_count_r  <= emit_count;
-      cur_slot_r   <= emit_slot;
+      cur_count_r <= emit_count;
+      cur_slot_r <= emit_slot;
+      cur_group_ones_r <= seq_group_ones(emit_count);
     end
+    out_next_r <= seq_increment(cur_count_r, cur_group_ones_r);
     if (out_load && emit) begin
       out_spec_r.power  <= emit_fill ? '0 : emit_word[BYTES_PER_WORD*emit_ch[2:0]+:POWER_W];
       out_spec_r.first  <= (emit_ch == '0);
@@ -763,6 +894,11 @@ module igz_prx_win
   // ==========================================================================
 `ifndef SYNTHESIS
   logic [LINE-1:0] in_line;  // indices from the release pointer to the end of the window
+  logic [WINDOW-1:0] window_held;
+  seq_groups_t e_ones;  // group flags as they should be
+  seq_groups_t e_zeros;
+  seq_groups_t st1_ones;
+  seq_groups_t cur_ones;
   logic [SLOTS-1:0] slot_held;  // held in the line, window or pending
   logic [SLOTS-1:0] slot_queued;
   logic line_counts_ok;
@@ -785,7 +921,17 @@ module igz_prx_win
   logic [7:0] run_age_r;  // cycles since the decision that began the run
   logic [7:0] resync_age_r;  // cycles since the last resynchronization
 
-  assign pending = e_idx_r - r_idx_r;
+  assign pending  = e_idx_r - r_idx_r;
+  assign e_ones   = seq_group_ones(e_r);
+  assign e_zeros  = seq_group_ones(~e_r);
+  assign st1_ones = seq_group_ones(st1_seq_r);
+  assign cur_ones = seq_group_ones(cur_count_r);
+
+  always_comb begin
+    for (int unsigned j = 0; j < WINDOW; j++) begin
+      window_held[j] = line_held_r[e_idx_r+line_idx_t'(j)];
+    end
+  end
 
   always_comb begin
     in_line   = '0;
@@ -816,7 +962,7 @@ module igz_prx_win
     number = drain_count_r;
     for (int unsigned j = 0; j < LINE; j++) begin
       idx = r_idx_r + line_idx_t'(j);
-      if ((j == 32'(pending)) && e_valid_r && (e_r != number)) begin
+      if ((j == 32'(pending)) && e_valid_r && (e_now != number)) begin
         line_counts_ok = 1'b0;
       end
       if (line_held_r[idx]) begin
@@ -980,7 +1126,7 @@ module igz_prx_win
   always_comb begin
     seq_t base;
     queue_counts_ok = 1'b1;
-    base = out_next_r;
+    base = cur_count_r + 1'b1;
     for (int unsigned pos = 0; pos < SLOTS; pos++) begin
       if (QPTR_W'(pos) < QPTR_W'(q_wr_r - q_rd_r)) begin
         if ((pos == 0) && !out_started_r) begin
@@ -1053,7 +1199,7 @@ module igz_prx_win
   // E and the run do not move while a packet is between its stages
   always_comb begin
     seq_t diff;
-    diff = st2_seq_r - e_r;
+    diff = st2_seq_r - e_now;
     pipe_ok = !st2_pkt || ((st2_seq_next_r == st2_seq_r + 1'b1) &&
                            (st2_run_hit_r == (run_valid_r && (st2_seq_r == run_next_r))) &&
                            (!e_valid_r || ((st2_near_r == (diff < seq_t'(REACH))) &&
@@ -1066,6 +1212,13 @@ module igz_prx_win
   assert property (@(posedge i_clk) !i_rst_n || decided_once);
   a_one_decision_fv :
   assert property (@(posedge i_clk) !i_rst_n || !(fire && st2_pkt));
+  a_timer_zero_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (timer_zero_r == (timer_r == '0)));
+  a_load_zero_fv :
+  assert property (@(posedge i_clk) !i_rst_n || ((top_zero_r == (top_r == '0)) &&
+      (top_less_zero_r == (top_less_r == '0)) && (period_less_zero_r == (period_less_r == '0))));
+  a_ahead_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (ahead_r == window_held));
   a_e_not_held_fv :
   assert property (@(posedge i_clk) !i_rst_n || !ahead[0]);
   a_line_clean_fv :
@@ -1111,6 +1264,30 @@ module igz_prx_win
   a_prefetch_bound_fv :
   assert property (@(posedge i_clk) !i_rst_n || (32'(pf_count_r) <= PF_DEPTH));
 
+  // Values formed a cycle late are not read in that cycle
+  a_e_groups_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !e_valid_r || e_moved_r ||
+      ((e_group_ones_r == e_ones) && (e_group_zeros_r == e_zeros)));
+  a_e_high_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !e_valid_r || e_moved_r ||
+      ((e_high_up == e_r[SEQ_W-1:SEQ_LOW_W] + 1'b1) &&
+       (e_high_down == e_r[SEQ_W-1:SEQ_LOW_W] - 1'b1)));
+  a_e_carry_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !e_carry_r ||
+      (e_moved_r && (e_high_up == e_r[SEQ_W-1:SEQ_LOW_W] + 1'b1)));
+  a_st1_groups_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !st1_valid_r || (st1_group_ones_r == st1_ones));
+  a_cur_groups_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !out_started_r || (cur_group_ones_r == cur_ones));
+  a_e_settled_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !e_moved_r || !e_valid_r ||
+      (!st1_pkt && !advance && (pending != '0)));
+  a_out_next_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !out_started_r || out_stale_r ||
+      (out_next_r == cur_count_r + 1'b1));
+  a_out_settled_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !out_stale_r || !start);
+
   // Each number leaves once and in order: a data spectrum carries the count
   // after the one before it, unless it starts a new numbering.
   a_in_order_fv :
@@ -1154,6 +1331,9 @@ module igz_prx_win
   end
   if ((2 ** WIN_W != WINDOW) || (WINDOW < 2) || (2 ** SLOT_W != SLOTS)) begin : g_bad_window
     $error("igz_prx_win: WINDOW and SLOTS must be powers of two");
+  end
+  if ((SEQ_LOW_W < STEP_W) || (SEQ_LOW_W <= WIN_W) || (REACH > 2 ** SEQ_LOW_W)) begin : g_bad_seq
+    $error("igz_prx_win: SEQ_W too narrow for the window");
   end
 `endif
 

@@ -195,7 +195,7 @@ module tb_prx_win;
     end else begin
       m_count[EV_GAP_FILL]++;
     end
-    m_due = ((m_due < now) ? m_due : now) + longint'(fe_cfg.period);
+    m_due = m_due + longint'(fe_cfg.period);
     m_e   = seq_add(m_e, 1);
     for (int i = 0; i < WINDOW - 1; i++) begin
       m_held[i] = m_held[i+1];
@@ -216,6 +216,7 @@ module tb_prx_win;
   // Returns 1 when the packet keeps its slot
   function automatic bit m_packet(longint now, longint unsigned s, bit claimed, int tag);
     longint unsigned d;
+    bit slid;
     if (!m_e_valid) begin
       if (!claimed) begin
         m_count[EV_FULL]++;
@@ -241,6 +242,8 @@ module tb_prx_win;
         m_count[EV_FULL]++;
         return 1'b0;
       end
+      if (d == 0) m_due = now;
+      slid = (d >= WINDOW);
       while (d >= WINDOW) begin
         m_send(now, m_held[0], 1'b0);
         d--;
@@ -248,6 +251,8 @@ module tb_prx_win;
       m_held[d] = 1'b1;
       m_tag[d]  = tag;
       m_cascade(now);
+      // Numbers sent by a slide are due when they are sent
+      if (slid) m_due = now + longint'(fe_cfg.period);
       m_run_clear();
       return 1'b1;
     end
@@ -620,6 +625,7 @@ module tb_prx_win;
 
   initial begin
     longint t0;
+    longint timeouts_before;
     errors = 0;
     cycle = 0;
     debug = $test$plusargs("DEBUG");
@@ -831,6 +837,35 @@ module tb_prx_win;
     for (int i = 0; i < 8; i++) packet_at(seq_add(e_now, 2 + i), t0 + 100 * i);
     wait_cycles(1000);
     end_phase("resume after the limit");
+
+    // SLOW SOURCE AND A SWAP UNDER THE HOLD TIMEOUT
+    // Every packet that arrives as E is due at its arrival, so a source a
+    // little slower than FE_PERIOD never times out. The swapped pair costs
+    // one fill, and the packets after it arrive as E again.
+    set_watchdog(100, 30);
+    do_reset();
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    t0 = cycle + 50;
+    for (int i = 0; i < 30; i++) packet_at(4000 + i, t0 + 104 * i);
+    wait_cycles(20);
+    if (m_count[EV_TIMEOUT_FILL] != timeouts_before) begin
+      fail($sformatf(
+           "slow source: %0d timeout fills in the reference",
+           m_count[EV_TIMEOUT_FILL] - timeouts_before
+           ));
+    end
+    packet_at(4031, t0 + 104 * 30);
+    packet_at(4030, t0 + 104 * 31);
+    for (int i = 32; i < 40; i++) packet_at(4000 + i, t0 + 104 * i);
+    wait_cycles(20);
+    if (m_count[EV_TIMEOUT_FILL] != timeouts_before + 1) begin
+      fail($sformatf(
+           "swap: %0d timeout fills in the reference, expected 1",
+           m_count[EV_TIMEOUT_FILL] - timeouts_before
+           ));
+    end
+    end_phase("slow source, swap");
+    set_watchdog(100, 150);
 
     // RANDOM TIMED TRAFFIC
     do_reset();
