@@ -115,7 +115,9 @@ def main():
             drawn += [(kind, item) for item in picked.stdout.split()]
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    next_id = 1 + sum(1 for line in existing if line and line[0].isdigit())
+    # Ids follow the highest one, because rows that left the table keep theirs unused
+    next_id = 1 + max((int(line.split("\t")[0]) for line in existing if line and line[0].isdigit()),
+                      default=0)
     rows = []
     for kind, item in drawn:
         name, number = item.rsplit(":", 1)

@@ -17,6 +17,7 @@ HERE = Path(__file__).resolve().parent
 # A compile error names a source line and the word error in lower case; a failing
 # check at run time does not.
 BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
+TIME_OUT = re.compile(r"^wall-clock limit of \d+ s reached$", re.M)
 
 
 def read_rows():
@@ -40,8 +41,21 @@ def read_pairs(path):
     return out
 
 
+def find_line(lines, row):
+    """Index of the drawn line, followed to its new place when edits above it moved it.
+
+    A line that moved is taken only when its text occurs once in the file, so an
+    edited or repeated line counts as gone rather than as some other line.
+    """
+    number = row["line"] - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_row(row, args):
-    work = ROOT / "build/mutants" / row["id"]
+    work = ROOT / args.out / row["id"]
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -49,11 +63,12 @@ def run_row(row, args):
     (work / "dv").symlink_to(ROOT / "dv")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    current = lines[row["line"] - 1]
-    if current.strip() != row["old"]:
+    index = find_line(lines, row)
+    if index is None:
         return row, "line gone"
+    current = lines[index]
     indent = current[: len(current) - len(current.lstrip())]
-    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
     cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "--root", str(work), "--sim", args.sim,
@@ -66,6 +81,8 @@ def run_row(row, args):
         return row, "SURVIVED"
     if BUILD_ERROR.search(text):
         return row, "build error"
+    if TIME_OUT.search(text):
+        return row, "time-out"
     return row, "killed"
 
 
@@ -74,6 +91,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--random-start", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
 
     enabled = set(read_pairs(HERE / "enabled.txt"))

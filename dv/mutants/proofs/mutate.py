@@ -5,6 +5,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv/mutants"))
+
+from run import find_line  # noqa: E402
 
 
 def main():
@@ -16,11 +19,12 @@ def main():
         if row != ident:
             continue
         lines = (ROOT / name).read_text().splitlines(keepends=True)
-        current = lines[int(number) - 1]
-        if current.strip() != old:
-            sys.exit(f"row {ident}: {name}:{number} no longer reads '{old}'")
+        index = find_line(lines, dict(line=int(number), old=old))
+        if index is None:
+            sys.exit(f"row {ident}: {name} no longer holds '{old}' at line {number} or once elsewhere")
+        current = lines[index]
         indent = current[: len(current) - len(current.lstrip())]
-        lines[int(number) - 1] = indent + new + "\n"
+        lines[index] = indent + new + "\n"
         out_dir.mkdir(parents=True, exist_ok=True)
         (out_dir / Path(name).name).write_text("".join(lines))
         return 0
