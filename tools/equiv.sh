@@ -43,6 +43,15 @@ if grep -qE '^(x|undriven|full_case|parallel_case)' "$work/in/ref.findings"; the
   golden_x=dont_care
 fi
 
+# Clock gating adds keys to the job, named at the head of hints.lec.
+extra_keys=""
+if [ -f "$work/in/stages/hints.lec" ]; then
+  extra_keys=$(sed -n 's/^# the job needs //p' "$work/in/stages/hints.lec")
+fi
+
+# The block is always reset before use, so the proof starts after two cycles of
+# i_rst_n low. Without a named reset, registers that synthesis codes anew can
+# leave the checker no relation to find (exit 2).
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -54,10 +63,13 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
+reset: {i_rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: 3600
+$extra_keys
 JOB
 
 # PROOF

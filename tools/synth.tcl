@@ -33,12 +33,24 @@ set_thread_count $::env(SYNTH_THREADS)
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 read_sdc $::env(SYNTH_SDC)
+
+# With a gate cell named, enables of eight bits or more become clock gates.
+# Without them every enable register closes a loop through its multiplexer,
+# which hold repair pads to reach the layout's margin.
+set clock_gating [expr {[info exists ::env(SYNTH_CLOCK_GATE)] && $::env(SYNTH_CLOCK_GATE) ne ""}]
+if {$clock_gating} {
+  set_clock_gating -cells $::env(SYNTH_CLOCK_GATE) -min_bits 8
+}
+
 set synth_options {}
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   lappend synth_options -stages $::env(SYNTH_STAGES)
 }
 synthesize {*}$synth_options
 write_netlist $netlist
+if {$clock_gating && [info exists ::env(SYNTH_HINTS)] && $::env(SYNTH_HINTS) ne ""} {
+  write_hints $::env(SYNTH_HINTS)
+}
 
 # REPORTS
 report_results > $report_dir/results.txt
