@@ -10,6 +10,7 @@ PYTHON  ?= python3
 include tools/tools.mk
 include dv/coverage/coverage.mk
 include syn/pnr.mk
+include dv/gls/gls.mk
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c

@@ -38,5 +38,9 @@ export HOLD_SLACK_MARGIN  = 0.2
 # than the global route estimates, by up to 0.18 ns on long macro nets.
 export SETUP_SLACK_MARGIN = 0.2
 
+# Keep the placement just after the clock tree, so that the paths that need
+# hold padding can be reported before repair changes them.
+export CTS_SNAPSHOTS = 1
+
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(IGZ_SYN_DIR)/signoff.tcl

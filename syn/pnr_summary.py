@@ -18,6 +18,10 @@ def main():
     report_dir = next((flow_dir / "reports").glob("*/*/base"))
     finish = load_metrics(log_dir, "6_report")
     route = load_metrics(log_dir, "5_2_route")
+    cts = load_metrics(log_dir, "4_1_cts")
+    global_route = load_metrics(log_dir, "5_1_grt")
+    hold_buffers = (cts.get("cts__design__instance__count__hold_buffer", 0)
+                    + global_route.get("globalroute__design__instance__count__hold_buffer", 0))
 
     signoff = {}
     for line in (report_dir / "6_signoff.txt").read_text().splitlines():
@@ -31,6 +35,7 @@ def main():
         ("standard cell area (um2)", finish.get("finish__design__instance__area__stdcell")),
         ("macro area (um2)", finish.get("finish__design__instance__area__macros")),
         ("core utilization", finish.get("finish__design__instance__utilization")),
+        ("hold buffers", hold_buffers),
         ("router DRC violations", route.get("detailedroute__route__drc_errors")),
     ]
     rows += [(name, value) for name, value in signoff.items()]
