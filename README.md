@@ -124,17 +124,14 @@ The tools behind these targets, their versions and commands are in `tools/`
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.5% branches (`igz_prx_parse` 100% and 100%, `igz_prx_win` 100% and 97.7%) | `make coverage` |
 | planted faults caught | 30, at most two waived | 34 rows: 27 caught, 6 proved equivalent, 1 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.303 / +3.630 ns, hold +0.271 / +0.133 ns, 0 DRC, 0 unrouted, 313,879 cells, 17 macros; packet: setup +1.724 / +3.657 ns, hold +0.226 / +0.084 ns, 0 DRC, 0 unrouted, 321,987 cells, 18 macros | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| routed netlist equal to the RTL | proved | not proved for either variant (missed, see known issues) | `make pnr` |
-| hold buffers inserted in the layout build | none set by the requirements | stream 34,495, packet 35,290 (37,254 before the reset change) | `make pnr` |
-| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.12 ns to spare, 317,864 cells, 55,240 flops; packet 0.23 ns to spare, 310,203 cells, 53,490 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.419 / +3.650 ns, hold +0.131 / +0.071 ns, 0 DRC, 0 unrouted, 320,825 cells, 17 macros, 57% utilization; packet: setup +1.520 / +3.535 ns, hold +0.162 / +0.084 ns, 0 DRC, 0 unrouted, 322,140 cells, 18 macros, 59% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | stream 33,975, packet 35,362 (37,254 before the reset change) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.12 ns to spare, 317,864 cells, 55,240 flops; packet 0.23 ns to spare, 309,666 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of the stream top from unknown values | every control output known out of reset, one top-level case passes | 9 of 9 control outputs known from reset release; `latency_decim1` passes (5 records, 5 triggers) | `make gls VARIANT=stream` |
 
 The synthesis figure of the full build is an estimate before placement.
-The layout, full-build and gate-level figures were measured on the RTL as it stood just
-before the last change to the S/N stage's register fields and the packet
-window's deadline logic; `make pnr` was not repeated on the final RTL before
-this revision. KLayout DRC and LVS and power analysis have not been run.
+KLayout DRC and LVS and power analysis have not been run.
 
 ## Known issues
 
@@ -163,15 +160,9 @@ this revision. KLayout DRC and LVS and power analysis have not been run.
   front end instead of sharing one module.
 - The reorder-window proof at window 4 takes about six minutes of the formal
   run.
-- Equivalence of the routed netlists to the RTL is not proved. Without a
-  named reset the checker finds no relation between the registers (no
-  answer), and with `i_rst_n` low for two cycles the packet layout ran out
-  of its one-hour budget with 1,902 registers unpaired. Earlier netlists of
-  the stream top proved equal. `make pnr` therefore stops at its
-  equivalence step.
-- Hold repair still inserts about 34,500 buffers. The report of the paths
-  before repair (`build/pnr/<variant>/4_hold_before_repair.txt`) shows the
-  cause: the kit has no flip-flop with an enable, so every enable register
+- Hold repair still inserts about 34,000 buffers, a tenth of the layout's
+  cells. The report of the paths before repair
+  (`build/pnr/<variant>/4_hold_before_repair.txt`) shows the cause: the kit has no flip-flop with an enable, so every enable register
   closes a loop through its multiplexer with +0.13 ns of hold slack, under
   the flow's 0.2 ns margin. Clock gating in synthesis
   (`SYNTH_CLOCK_GATE=sg13g2_lgcp_1`) removes those loops and cut the stream
@@ -180,5 +171,5 @@ this revision. KLayout DRC and LVS and power analysis have not been run.
   RAM that are never read, so it is off by default. Port inputs also need
   padding, because the clock tree's delay differs by about 1 ns between the
   corners and one minimum input delay cannot match both.
-- Fast-corner hold slack of the packet layout (+0.084 ns) is under the
-  flow's 0.2 ns margin, though not negative.
+- Fast-corner hold slack of both layouts (+0.071 ns stream, +0.084 ns
+  packet) is under the flow's 0.2 ns margin, though not negative.
