@@ -101,7 +101,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 20 to 60 minutes) |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 10 to 20 minutes on 8 cores) |
 | `make gls VARIANT=stream` | the synthesized test build from unknown values: reset check and one top-level case |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
