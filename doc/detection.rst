@@ -219,7 +219,7 @@ The group then keeps or updates its entry:
 .. code-block:: text
 
    far  = number of i with v[i] > min(2^23 - 1, 3 d)
-   hold = ready and A == 2^SNR_RATE and 1 <= far <= 32 and H != 3
+   hold = ready and A >= 8 and 1 <= far <= 32 and H != 3
 
    not ready:   Mx' = gmean
                 Dx' = gdev
