@@ -161,7 +161,8 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
      - ``outages`` (``at``, ``length``: slots not sent), ``gaps`` (``at``,
        ``idle``: extra cycles before a slot), ``bursts`` (``from``,
        ``count``, ``period``), ``beat_idle`` (random idle cycles up to this
-       value between the beats of a spectrum), ``jitter``
+       value between the beats of a spectrum), ``stalls`` (``at``, ``idle``:
+       extra cycles before the last beat of a slot's spectrum), ``jitter``
    * - ``writes``, ``reads``
      - extra register accesses: ``after`` (slot), ``reg`` (name or address),
        ``data`` and, for reads, ``mask``
@@ -643,6 +644,14 @@ of each bundle.
    * - ``fill_counter``
      - DECIM 4 with a lost spectrum at the start of a pulse's decimation
        group at each phase, so a record's counter comes from a gap fill
+   * - ``outage_shadow_plan``
+     - shadow ``W`` and ``DECIM`` rewritten while a plan with ``W`` 1 is
+       active, then an outage of 12: the watchdog stops after the 9 fills of
+       the plan in force, and 3 gap fills follow
+   * - ``stalled_spectrum``
+     - a spectrum stopped for 1,000 cycles before its last beat: three
+       fills at their deadlines, then that spectrum and the two queued
+       behind it dropped as late
    * - ``random:1`` to ``random:4``
      - constrained-random cases, below
 
@@ -794,8 +803,9 @@ case runs at the test build with the hold timeout on unless stated, and test
 The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
-search far enough to use up the slots, and ``arrival_restart``, which tests a
-rule of the stream watchdog. Three more rows run packet cases with bench
+search far enough to use up the slots, ``arrival_restart``, which tests a
+rule of the stream watchdog, and ``stalled_spectrum``, whose stall inside a
+spectrum has no frame form. Three more rows run packet cases with bench
 options:
 
 * ``top_pkt_regs``: the register tests on the packet top;

@@ -263,16 +263,21 @@ class CaseBuilder:
         nbeats = self.nchan // 8
         timing = self.case.get("timing", {})
         beat_idle = timing.get("beat_idle", 0)
+        stalls = {stall["at"]: stall["idle"] for stall in timing.get("stalls", [])}
         out = []
         ends = []
         cycle = -1
         for index, (count, row, nbeat, start) in enumerate(
             zip(self.schedule.counts, self.schedule.rows, self.schedule.beats, self.schedule.starts)
         ):
+            stall = stalls.get(self.schedule.positions[index], 0) if start is not None else 0
             if start is None or start <= cycle + 1:
                 start = cycle + 1 + nbeats
             idle_first = start - cycle - 1
             spectrum = beats_of(self.sky.powers(row), count, nbeats, nbeat, idle_first, beat_idle, self.rng)
+            if stall and len(spectrum) > 1:
+                idle, last, tuser, word = spectrum[-1]
+                spectrum[-1] = (idle + stall, last, tuser, word)
             for beat in spectrum:
                 cycle += 1 + beat[0]
             out.extend(spectrum)
