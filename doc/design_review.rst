@@ -42,7 +42,8 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
      - high
      - Closed records move to a 16-entry release queue, which frees the entry.
        A full queue drops and counts the record and flags the next one.
-     - ``clus`` (unit), ``top_table_full``, ``top_storm``
+     - ``clus`` (unit, ``table_full`` and ``queue_overflow``),
+       ``top_table_full``, ``top_storm``
    * - DR-4
      - A source restart from 0 makes every spectrum late, and one stray
        counter far ahead makes every genuine one late after it.
@@ -56,14 +57,14 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
      - high
      - BUSY from the APPLY write until the switch or refusal. Shadow writes
        and a second APPLY are refused with SLVERR and counted.
-     - ``regs`` (unit)
+     - ``regs`` (unit), ``top_regs``, ``top_pkt_regs`` (busy plan)
    * - DR-6
      - Sweeps back to back: the last group of one sweep is the first of the
        next, and a slow divider has not written it back when it is read.
      - high
-     - Five dividers in parallel write a group back within 40 cycles, and the
-       sweep start waits for the S/N unit's ready, which falls with a sweep's
-       first beat.
+     - A group's entry and the values of its five widths are written back
+       within 40 cycles of its last beat, and the sweep start waits for the
+       S/N unit's ready, which falls with a sweep's first beat.
      - ``top_back_to_back``, ``snr`` (unit), assertion
        ``a_no_read_before_writeback``
    * - DR-7
@@ -71,13 +72,17 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
        the S/N target fails at low DMs.
      - high
      - Zero-DM and impulse blanking have plan enables, and the cost at low
-       DMs is stated (*RFI excision*). The S/N target runs with them off.
-     - ``top_dm0_zerodm_on``, ``top_dm0_zerodm_off``
+       DMs is stated (*RFI excision*). The recommended plan, with which the
+       S/N target runs, leaves zero-DM subtraction off.
+     - ``top_dm0_zerodm_on``, ``top_dm0_zerodm_off``, ``target3_snr`` (one
+       of its 200 pulses at trial 0)
    * - DR-8
      - A bright wide burst passes at all 20 widths and lanes of many DMs, and
        one multiplier falls behind.
      - high
-     - Four multipliers, one per lane, score a DM in five cycles.
+     - Every width and lane of a DM is scored in a fixed number of cycles
+       whatever the data, and only the best width of each lane is sent, so a
+       DM gives at most six outputs, which end before those of the next DM.
      - ``top_bright_flood``, ``snr`` (unit, flood phase)
    * - DR-9
      - Stepping the accumulator after every use leaves it one trial ahead at
@@ -92,7 +97,7 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
        so a pointer property fails on reads whose data are unused.
      - medium
      - When the offset is zero only the one needed RAM is enabled.
-     - ``dedisp`` (unit), ``make formal`` (pointer proof)
+     - ``dedisp`` (unit), ``make formal`` (job ``dbuf``)
    * - DR-11
      - An impulse enters the SK sums before it is blanked and flags every
        channel for the next block.
@@ -115,13 +120,14 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
        on past ``GAP_FILL_MAX`` while a cluster has not fired or fewer than
        ``DECIM x (W + 8)`` fills have been made. The limit uses the plan in
        force.
-     - ``top_outage_20``
+     - ``top_outage_20``, ``top_stalled_spectrum`` (a spectrum stopped
+       before its last beat), ``top_outage_shadow_plan``
    * - SR-2
      - A cluster closed early (full table or ``SPAN_MAX``) before it fired
        gave no trigger.
      - high
      - A cluster that closes before it has fired fires at its close.
-     - ``clus`` (unit, early close), ``top_table_full``
+     - ``clus`` (unit, ``early_fire``), ``top_table_full``
    * - SR-3
      - The packet hold timeout restarted at each release, so two adjacent
        losses cost twice the budget.
@@ -163,18 +169,23 @@ Findings of our own after the review
        fill.
      - high
      - Every complete spectrum restarts the watchdog interval.
-     - ``top_bad_spectra``, ``top_counter_gaps``
+     - ``top_bad_spectra``, ``top_counter_gaps``, ``top_arrival_restart``
    * - Wide pulses raised the noise deviation of their own DM groups by up to
        half before their peak, because updates were clipped only at the
        threshold.
      - high
-     - Updates are clipped at three deviations either side of the mean.
-     - ``snr`` (unit), S/N target run
+     - Updates were first clipped at three deviations either side of the
+       mean. The S/N-stage change below replaced this: values beyond two
+       deviations are censored, and a settled group that holds a pulse is
+       held.
+     - ``snr`` (unit), ``target3_snr``
    * - The front end took its watchdog limit from the shadow plan, which the
        host may rewrite while a plan is active.
      - medium
-     - The core keeps a copy of the plan in force for the front end.
-     - not yet covered by a directed test
+     - The limit uses ``DECIM`` and ``W`` of the plan in force
+       (interface, "Watchdog").
+     - ``top_outage_shadow_plan``, ``top_pkt_outage_shadow_plan``
+       (shadow ``W`` and ``DECIM`` rewritten before an outage)
    * - ``STATUS.BLANK`` read 1 after reset, against its reset value of 0.
      - medium
      - ``BLANK`` is gated by ``ACTIVE``.
@@ -201,6 +212,13 @@ Findings of our own after the review
        after it, and RAM enables use reset registers only.
      - port assertions in every top-level test, ``top_reset_mid_case``,
        ``regs`` (unit)
+   * - The hold rule of the noise update in *Boxcar and S/N* let a group
+       hold only at the age cap, against the text beside it, the model and
+       the unit reference, which hold from the eighth update.
+     - low
+     - The rule in the note now reads from the eighth update.
+     - ``snr`` (unit, holds below the age cap), ``model``
+       (``test_no_hold_before_the_eighth_update``)
 
 Review of the S/N-stage change
 ------------------------------
@@ -229,7 +247,7 @@ through it before it was built.
        eighth update and lets the fourth update in a row through.
      - ``model`` (``test_low_values_do_not_hold``,
        ``test_settled_group_with_a_pulse_holds_three_sweeps_then_updates``),
-       ``target4_rfi`` (false candidates)
+       ``snr`` (unit), ``target4_rfi`` (false candidates)
    * - SR2-2, SR3-1
      - At a weight of 1/1024 the update rounded to zero unless the estimate
        was off by 8 boxcar units, up to 25% of the width-1 deviation.
@@ -241,8 +259,10 @@ through it before it was built.
      - A count of censored values in 6 bits wrapped at 64 and set the
        deviation to zero in a flood.
      - medium
-     - A multiplexer per value in front of the sum, no count.
-     - ``snr`` (unit), ``top_bright_flood``
+     - A censored value is replaced in the sums (by 0 in the mean and by
+       ``K`` in the deviation), so no count is kept.
+     - ``snr`` (unit, updates with every value censored),
+       ``top_bright_flood``
    * - SR2-4, SR3-5
      - A deviation of zero, formed from two sweeps of fills, never recovered.
      - medium
@@ -256,14 +276,18 @@ through it before it was built.
      - None in the hardware. The search plan guidance tells the host to
        apply the plan again after a known gain change, which restarts the
        statistics.
-     - not covered by a test
+     - not covered, because the hardware has no fix. The restart by a plan
+       apply is checked by ``model``
+       (``test_new_epoch_restarts_statistics_whatever_the_rate``) and
+       ``top_plan_midstream``.
    * - SR2-6, SR3-3
      - A gain step of two on every channel gave 16 to 23 false candidates
        with the longer baseline of the search plan.
      - high
      - None in the hardware. The guidance gives the figure and the plan
        apply that avoids it.
-     - listed as a known weakness
+     - not covered by a test. The figure comes from a model run that no make
+       target repeats, and it is listed as a known issue in the README.
    * - SR2-7, SR3-4
      - With zero-DM off, broadband impulses between about 1.5 sigma per
        channel and the impulse threshold pass as candidates at the lowest
@@ -272,7 +296,8 @@ through it before it was built.
      - None in the hardware. The guidance states the trade against the
        lowest trials, and the figure (97 false candidates with such impulses
        added) is listed as a known weakness.
-     - listed as a known weakness
+     - not covered by a test. The figure comes from a model run that no make
+       target repeats, and it is listed as a known issue in the README.
    * - SR3-2
      - Two half-noise sweeps after a restart left the deviation at 0.55
        sigma, and a hold from the second update kept it near 0.59 for 3,000
