@@ -827,18 +827,20 @@ three sweeps, plan refusal causes, the sum over channels against a direct
 loop, every sequence rule, resynchronization runs, counter wrap, the watchdog
 deadline and its restart by every complete spectrum (also one that ends in the
 cycle of a fill), boxcars and the S/N arithmetic against floating point, the
-group update against a scalar copy of its formula at every age, with values
-clipped at three deviations either way, an entry held with every field
-unchanged when 1 to 32 of its 64 values pass the threshold, updated when none
-or more than 32 pass or while the age is below 2, decided per width and
-whatever the floor and the blanking, the requantization against ``NORM_GAIN
-(P - mean) / sigma``, the zero-DM table, clustering on hand-worked cases
-(join, merge, fired clusters, early close, release order, storm, queue drop),
-and whole-chain runs in which a clean pulse is found at its trial. For the
-packet front end it checks frames built with scapy against every drop cause,
-the reorder window and its slide, the hold-timeout deadlines (an arrival as
-``E``, a held packet, a swapped pair, a source 1% off the period, the stop at
-the fill limit) and resynchronization runs that wait for ``E`` to be overdue.
+group update against a scalar copy of its formula at every age, values beyond
+two deviations censored, the wider widths derived from width 1, an entry held
+when 1 to 32 of its 64 values lie three deviations above the mean (never
+before the eighth update, never four times in a row, whatever the floor and
+the blanking) and updated when none or more than 32 do, a group under the
+floor restarted, a plan apply restarting the statistics, the requantization
+against ``NORM_GAIN (P - mean) / sigma``, the zero-DM table, clustering on
+hand-worked cases (join, merge, fired clusters, early close, release order,
+storm, queue drop), and whole-chain runs in which a clean pulse is found at
+its trial. For the packet front end it checks frames built with scapy against
+every drop cause, the reorder window and its slide, the hold-timeout deadlines
+(an arrival as ``E``, a held packet, a swapped pair, a source 1% off the
+period, the stop at the fill limit) and resynchronization runs that wait for
+``E`` to be overdue.
 
 Invariants
 ----------
