@@ -997,6 +997,47 @@ after the pulse end, at any trial. Every pulse must reach 0.80 of its ideal.
 The script lists each pulse under that and prints the mean and lowest ratio
 for every width.
 
+The target is measured on pulse seed 7, the script's default
+(``make test TEST=target3_snr``). To see how much margin the plan leaves on
+other skies, we also ran the script on pulse seeds 8 and 9
+(``PYTHONPATH=dv/model python3 -m igz_model snr-target --seed 8``, and
+``--seed 9``). These two runs are not part of the target or of CI.
+
+.. list-table:: Model S/N over the float matched filter, 200 pulses per seed
+   :header-rows: 1
+
+   * - pulse seed
+     - measured by
+     - at 0.80 or more
+     - lowest
+     - mean
+     - pulses under 0.80 (width, DM, ratio)
+   * - 7
+     - ``make test TEST=target3_snr``
+     - 200
+     - 0.801
+     - 0.902
+     - none
+   * - 8
+     - ``snr-target --seed 8``
+     - 195
+     - 0.792
+     - 0.898
+     - 12, 87, 0.792; 12, 139, 0.795; 11, 166, 0.797; 12, 135, 0.798;
+       13, 174, 0.799
+   * - 9
+     - ``snr-target --seed 9``
+     - 200
+     - 0.801
+     - 0.901
+     - none
+
+Every pulse under 0.80 has a width between the boxcars of 8 and 16. In the
+loss budget of the seed-8 run, the best boxcar on the unquantized data reaches
+0.87 to 0.91 of the ideal on average at widths 11 to 13, and 0.81 to 0.83
+after normalization and 4-bit requantization. The README lists these pulses
+as a known issue.
+
 RFI. At the test build (32 channels, 64 trials) we add on-off carriers of 3
 sigma in 8 channels and a broadband impulse of 5 sigma every 1,000 spectra.
 The plan leaves zero-DM subtraction off, so the carriers are left to SK and
