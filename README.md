@@ -137,6 +137,13 @@ KLayout DRC and LVS and power analysis have not been run.
 
 - The search plan's S/N margin is thin: the lowest of the 200 pulses is at
   0.801, a width-3 pulse whose best power-of-two boxcar alone reaches 0.832.
+- On pulse seed 8 of the S/N script
+  (`PYTHONPATH=dv/model python3 -m igz_model snr-target --seed 8`), 5 of 200
+  pulses fall under 0.80 of the float matched filter: width 12 at DM 87
+  (0.792), width 12 at DM 139 (0.795), width 11 at DM 166 (0.797), width 12
+  at DM 135 (0.798) and width 13 at DM 174 (0.799).
+- On pulse seed 9 (same command, `--seed 9`) no pulse falls under 0.80, and
+  the lowest, a width-12 pulse, is at 0.801.
 - With the search plan's long normalization baseline (1,024 spectra), a gain
   step of two on every channel gave 16 to 23 false candidates on three seeds
   of the test build. The plan guidance tells the host to apply the plan again
