@@ -27,6 +27,12 @@ def main(argv=None):
     rfi.add_argument("--seed", type=int, default=11)
     rfi.add_argument("--no-packet", action="store_true", help="leave out the packet variant's part")
 
+    weak = sub.add_parser("weakness", help="measure a listed weakness of the search plan, never fails")
+    weak.add_argument("--run", required=True, choices=("gain-step", "weak-impulses", "coloured-noise"))
+    weak.add_argument("--seed", type=int, nargs="+", default=[1, 2, 3], help="one run per seed, in parallel")
+    weak.add_argument("--spectra", type=int, default=50000, help="spectra after settling, RFI sky runs")
+    weak.add_argument("--norm-shift", type=int, default=10, help="NORM_SHIFT of the plan")
+
     args = parser.parse_args(argv)
     if args.command == "gen":
         status = 0
@@ -60,6 +66,10 @@ def main(argv=None):
         from .targets import rfi_target
 
         return rfi_target(args.pulses, args.spectra, args.seed, packet=not args.no_packet)
+    if args.command == "weakness":
+        from .weakness import weakness
+
+        return weakness(args.run, args.seed, args.spectra, args.norm_shift)
     return 2
 
 
