@@ -145,19 +145,26 @@ KLayout DRC and LVS and power analysis have not been run.
 - On pulse seed 9 (same command, `--seed 9`) no pulse falls under 0.80, and
   the lowest, a width-12 pulse, is at 0.801.
 - With the search plan's long normalization baseline (1,024 spectra), a gain
-  step of two on every channel gave 16 to 23 false candidates on three seeds
-  of the test build. The plan guidance tells the host to apply the plan again
-  after a known gain change, which restarts the statistics.
+  step of two on every channel gave 8 to 10 false candidates on seeds 1 to 3
+  of the test build, all within 2,300 spectra of the step and most at width
+  16 (`PYTHONPATH=dv/model python3 -m igz_model weakness --run gain-step`).
+  An earlier run, whose script was not kept, had given 16 to 23. The plan
+  guidance tells the host to apply the plan again after a known gain change,
+  which restarts the statistics.
 - The search plan turns zero-DM subtraction off, so broadband impulses
   between about 1.5 sigma per channel and the impulse threshold pass as
-  candidates at the lowest trials (97 false candidates when such impulses
-  were added to the RFI noise run of the model). A site with such RFI turns
-  zero-DM on at the cost of trials 0 to 3.
+  candidates at trial 0. Impulses of 1.5, 2.0 and 2.5 sigma added every
+  1,000 spectra to the RFI sky gave 102 to 110 false candidates over 50,000
+  spectra on seeds 1 to 3 (same command, `--run weak-impulses`), where an
+  earlier run, whose script was not kept, had given 97. A site with such RFI
+  turns zero-DM on at the cost of trials 0 to 3.
 - Widths 2 to 16 take their noise from width 1 on the assumption of noise
-  that is white in time. With SK off and CW left in, the model read the
-  noise of widths 4 and 8 about 11% low (no false candidates in that run).
-  This figure comes from a model run before the final arithmetic and was not
-  repeated.
+  that is white in time. With SK off and the carriers of the RFI sky left in,
+  the derived deviation was 12 to 13% under the measured spread at widths 4
+  and 8, 6% under at width 2 and 8 to 11% over at width 16, with no false
+  candidate over 50,000 spectra on seeds 1 to 3 (same command,
+  `--run coloured-noise`). A run before the final arithmetic, whose script
+  was not kept, had read widths 4 and 8 about 11% low.
 - One planted fault (an SK test that may start three cycles early) is waived,
   because it moves only cycle timing that no document fixes.
 - If the held records of the clusterer span more than half the 32-bit sample
