@@ -948,24 +948,34 @@ on the power statistics of the site and are computed by the host.
 A ``PLAN_SNR`` write that leaves bits 27:24 at zero makes the next APPLY
 fail with ``RATE``. ``SNR_RATE`` 6 gives a settled weight of 1/64.
 
-Known weaknesses of this plan, measured on the test build with the model:
+Known weaknesses of this plan, measured on the test build with the model
+on seeds 1 to 3. Each figure names the run that measures it, as in
+``python3 -m igz_model weakness --run gain-step`` with
+``PYTHONPATH=dv/model``:
 
 * With zero-DM off, a broadband impulse between about 1.5 sigma per channel
   and the impulse threshold reaches the lowest trial as a width-1
   candidate. Adding impulses of 1.5, 2.0 and 2.5 sigma every 1,000 spectra
-  each to the RFI sky gave 97 false candidates over 50,000 spectra, all at
-  trial 0. A site with such RFI should set ``ZERODM_EN`` and accept the
-  loss at trials 0 to 3.
+  each to the RFI sky gave 102 to 110 false candidates over 50,000 spectra,
+  all at trial 0 (``weak-impulses``). Of these, 12 to 17 came from the 50
+  impulses of 1.5 sigma and 42 to 48 from the 50 of each higher amplitude.
+  An earlier run, whose script was not kept, had given 97. A site with such
+  RFI should set ``ZERODM_EN`` and accept the loss at trials 0 to 3.
 * A gain step of two in every channel gives false candidates, mostly at
-  width 16, while normalization and the noise estimate follow it. Over
-  three seeds we counted 16 to 23 within 2,400 spectra of the step at
-  ``NORM_SHIFT`` 10, and 4 to 7 within 700 spectra at ``NORM_SHIFT`` 8,
-  against a limit of 2 per 50,000 spectra.
+  width 16, while normalization and the noise estimate follow it
+  (``gain-step``). We counted 8 to 10 within 2,300 spectra of the step at
+  ``NORM_SHIFT`` 10, and 4 to 6 within 600 spectra at ``NORM_SHIFT`` 8
+  (``--norm-shift 8``), against a limit of 2 per 50,000 spectra. None came
+  in the 7,168 spectra before the step. An earlier run, whose script was not
+  kept, had given 16 to 23 within 2,400 spectra and 4 to 7 within 700.
 * The wide widths are derived from width 1 on the assumption that the
   dedispersed noise is white. A periodic carrier that SK does not flag makes
   the derived deviations wrong. With SK off and a 3-sigma carrier of period
-  16 left in 8 of 32 channels, the width-4 and width-8 deviations were 11%
-  low, although no false candidate appeared over 50,000 spectra.
+  16 left in 8 of 32 channels, the derived deviations against the measured
+  spread of the boxcars were 12 to 13% low at widths 4 and 8, 6% low at
+  width 2 and 8 to 11% high at width 16, and no false candidate appeared
+  over 50,000 spectra (``coloured-noise``). A run before the final
+  arithmetic had read widths 4 and 8 about 11% low.
 
 Latency
 ~~~~~~~
