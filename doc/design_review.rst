@@ -282,22 +282,26 @@ through it before it was built.
        ``top_plan_midstream``.
    * - SR2-6, SR3-3
      - A gain step of two on every channel gave 16 to 23 false candidates
-       with the longer baseline of the search plan.
+       with the longer baseline of the search plan. Repeated on seeds 1 to 3
+       with the current model, it gave 8 to 10.
      - high
      - None in the hardware. The guidance gives the figure and the plan
        apply that avoids it.
-     - not covered by a test. The figure comes from a model run that no make
-       target repeats, and it is listed as a known issue in the README.
+     - not covered by a test. The figure is measured by the model run
+       ``python3 -m igz_model weakness --run gain-step`` outside CI, and it
+       is listed as a known issue in the README.
    * - SR2-7, SR3-4
      - With zero-DM off, broadband impulses between about 1.5 sigma per
        channel and the impulse threshold pass as candidates at the lowest
        trials.
      - medium
      - None in the hardware. The guidance states the trade against the
-       lowest trials, and the figure (97 false candidates with such impulses
-       added) is listed as a known weakness.
-     - not covered by a test. The figure comes from a model run that no make
-       target repeats, and it is listed as a known issue in the README.
+       lowest trials, and the figure (102 to 110 false candidates on seeds 1
+       to 3 with such impulses added, where an earlier run gave 97) is listed
+       as a known weakness.
+     - not covered by a test. The figure is measured by the model run
+       ``python3 -m igz_model weakness --run weak-impulses`` outside CI, and
+       it is listed as a known issue in the README.
    * - SR3-2
      - Two half-noise sweeps after a restart left the deviation at 0.55
        sigma, and a hold from the second update kept it near 0.59 for 3,000
