@@ -1060,3 +1060,48 @@ script passes only when both variants meet both figures, so with
 The figures of the last run are kept in the results table of the README
 (section *Measured results*), and a target that is missed is entered in
 ``dv/tests/known_issues.txt``.
+
+Weakness runs
+-------------
+
+Three more model runs measure the weaknesses of the search plan that the
+README lists and that the *Iguazu-FRB interface specification* quotes in its
+section *Search plan*. They are measurements, not tests. They are not in
+``dv/tests/tests.txt``, never fail, and print one line per seed. Each runs
+seeds 1 to 3 in parallel on the test build with the recommended plan and
+takes a few minutes, so we run them niced.
+
+.. code-block:: sh
+
+   export PYTHONPATH=dv/model
+   nice python3 -m igz_model weakness --run gain-step       # --norm-shift 8 for the shorter baseline
+   nice python3 -m igz_model weakness --run weak-impulses
+   nice python3 -m igz_model weakness --run coloured-noise  # --seed sets other seeds
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - sky
+     - figure per seed
+   * - ``gain-step``
+     - noise of mean 64 and sigma 8, every channel doubled from spectrum
+       8,192 to the end at 16,384
+     - non-storm records after the step and in the 7,168 spectra before it,
+       the last one's distance from the step, widths
+   * - ``weak-impulses``
+     - the noise sky of the RFI target, 50,000 spectra after 1,024 of
+       settling, with impulses of 1.5, 2.0 and 2.5 sigma added every 1,000
+       spectra
+     - non-storm records after settling, each assigned to the impulse up to
+       215 spectra before it, with trials and widths
+   * - ``coloured-noise``
+     - the same sky without the added impulses, SK off
+     - deviation in force over the measured spread per width, and non-storm
+       records after settling
+
+The measured spread of a width is the RMS of the model's own boxcars about
+the reference in force, pooled over the 16 trials of a group and every end
+time after settling. The deviation in force is averaged over the same times.
+The model self-test ``test_weakness`` checks that over 3,000 spectra of white
+noise this ratio lies within 10% of one at every width and group.
