@@ -401,6 +401,7 @@ module tb_top
   endtask
 
   `include "igz_reg_tests.svh"
+  `include "igz_plan_limits.svh"
 
   // ==========================================================================
   // MAIN
@@ -436,6 +437,15 @@ module tb_top
         cycle_limit = 400_000;
         u_harness.apply_reset(RESET_CYCLES);
         run_reg_tests();
+      end
+      "plan_limits": begin
+        cycle_limit = 3_000_000;
+        u_harness.apply_reset(RESET_CYCLES);
+        run_plan_limits();
+      end
+      "coef_reset": begin
+        u_harness.apply_reset(RESET_CYCLES);
+        run_coef_reset();
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -463,7 +463,7 @@ class CaseBuilder:
 
     def nominal_end(self, count):
         """Cycle in which the spectrum numbered count was due to end, for a case without jumps."""
-        row = count - self.case.get("first_count", 1000)
+        row = (count - self.case.get("first_count", 1000)) & P.COUNT_MASK
         beats = -(-(HEADER_BYTES + self.nchan) // 8) if self.variant == "pkt" else self.nchan // 8
         return self.slot_starts[row] + beats - 1
 
