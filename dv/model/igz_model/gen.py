@@ -301,7 +301,9 @@ class CaseBuilder:
             self.write_plan(-1, self.plans[0][1], None)
         for index in range(1, len(self.plans)):
             after, plan = self.plans[index]
-            self.write_plan(self.ordinal_after_slot(after), plan, self.plans[index - 1][1])
+            # Without a first plan the registers still hold their reset values
+            previous = None if index == 1 and self.case.get("no_plan") else self.plans[index - 1][1]
+            self.write_plan(self.ordinal_after_slot(after), plan, previous)
         for item in self.case.get("writes", []):
             addr = P.__dict__["REG_" + item["reg"]] if isinstance(item["reg"], str) else item["reg"]
             self.regops.append(RegOp(self.ordinal_after_slot(item["after"]), "W", addr, item["data"]))
