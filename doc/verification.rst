@@ -564,6 +564,26 @@ Register tests
    * - interrupt race
      - ``PLAN_ERROR`` raised under back-to-back W1C writes at eight phases,
        ``o_irq`` seen high after every refusal
+   * - plan limits (``+TEST=plan_limits``)
+     - ``MAX_DELAY`` from a refused plan, of a zero ``DM0 + NDM`` and
+       saturated past 16 bits (65,535, 65,536, 65,550 and the largest
+       ``COEF``, ``DM0`` and ``NDM``), each ``RATE`` refusal and its
+       neighbours, ``NDM`` above the build in the high bits of its field,
+       ``SPAN_MAX`` one below ``W`` 255, ``CTRL`` without ``wstrb[0]``, then
+       a plan at the top of every range with a delay of 2,040 at ``NDM_MAX``
+       and one at the bottom with ``DM0`` 65,520. While the first is busy,
+       ``COEF`` is read during validation, writes above ``NCHAN`` are
+       refused and front-end, ``IRQ_ENABLE`` and ``CNT_CLEAR`` writes are
+       taken. Every ``COEF`` word is read and ``PLAN_APPLIED`` cleared back
+       to back while each plan switches, and ``o_irq`` must be seen high.
+   * - COEF write at reset (``+TEST=coef_reset``)
+     - reset falling 0 to 3 cycles after both beats of a ``COEF`` write,
+       for one cycle at offset 0: the word lands and no response comes
+   * - read and write race (``+TEST=rw_race``)
+     - a read and a write of two ``COEF`` words, ``MASK[0]``, ``PLAN_DM0``
+       and ``FE_TIMEOUT`` offered 3 cycles apart to 3 cycles apart, with
+       the write beats together or 2 cycles apart: the old value when AR is
+       taken no later than the last write beat, else the new one
 
 The testbench runs under the simulator and under Verilator 5.052, which
 measures coverage. From the ports the same-cycle rule of a counter clear can
@@ -643,6 +663,41 @@ of each bundle.
    * - ``fill_counter``
      - DECIM 4 with a lost spectrum at the start of a pulse's decimation
        group at each phase, so a record's counter comes from a gap fill
+   * - ``count_wrap``
+     - the spectrum counter crossing 2^48 with a swap, a gap fill, a
+       duplicate and a pulse across the wrap
+   * - ``dm0_high``
+     - ``DM0`` 65,472, so ``DM0 + NDM - 1`` is 65,535
+   * - ``wrap_deep_decim8``
+     - the deepest accepted delay at ``DECIM`` 8, pulses at trials 0 and 63
+       in one batch and across the delay-line wrap
+   * - ``cluster_w0``, ``cluster_wmax``, ``span_min``, ``dmwin_max``
+     - ``W`` 0, ``W`` 255 with ``SPAN_MAX`` equal to it (a merged cluster
+       closed by ``SPAN_MAX``), ``SPAN_MAX`` and ``W`` of 1, ``DMWIN``
+       1,023
+   * - ``storm_zero``, ``storm_stall``, ``storm_plan``
+     - ``STORM_HITS`` 0 with ``STORM_BATCHES`` 1, a storm that starts and
+       ends while the sink is stalled past FIFO overflow, a plan with new
+       storm limits applied during a storm, with the interrupt status read
+   * - ``decim_plans``, ``ndm_plans``, ``mask_plans``
+     - plans applied mid-stream at ``DECIM`` 1, 8, 3, 3 and 1, with ``NDM``
+       and ``DM0`` changed, and with every channel and then half masked
+   * - ``plan_resync``
+     - a source restart two spectra after a plan change and another while
+       a plan is pending
+   * - ``gap_clamp``, ``fe_retune``
+     - ``GAP_FILL_MAX`` 15 acting as 8 and ``RESYNC_RUN`` 0 as 1, front-end
+       settings changed under traffic
+   * - ``watchdog_limit``
+     - outages that reach the watchdog's fill limit exactly and exceed it by
+       one, without a plan (``GAP_FILL_MAX``) and with one
+       (``DECIM x (W + 8)``)
+   * - ``deadline_tie``, ``deadline_miss``
+     - every spectrum ends in the cycle of its watchdog deadline (no fill),
+       or one cycle after it (a fill, then the spectrum late)
+   * - ``dead_status``
+     - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
+       channels go dead at the slots the model gives
    * - ``random:1`` to ``random:4``
      - constrained-random cases, below
 
@@ -653,7 +708,12 @@ Other rows replay a case with bench options:
   ``pulse_widths`` and ``storm`` with the sink ready in 40% and 50% of
   cycles and AXI4-Lite waits of up to 3 and 2 cycles;
 * ``top_reset_mid_case``, ``top_outage_reset`` and ``top_cw_sk_reset``:
-  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case.
+  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case;
+* ``top_reset_one_cycle``: ``plan_midstream`` with a reset of one cycle;
+* ``top_sink_stall_reset``: ``sink_stall`` with a reset while the sink is
+  stalled and the FIFO full;
+* ``top_plan_limits``, ``top_coef_reset`` and ``top_rw_race``: the register
+  tests above that run on their own.
 
 Seeds
 ~~~~~
@@ -790,19 +850,31 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_full``
      - 40 frames with no idle cycle and no plan: ``PKT_FULL`` between 4 and
        24, every number sent once (``NORM_IDLE_DROP`` exact)
+   * - ``pkt_count_wrap``
+     - sequence numbers crossing 2^48, a displacement of 4 held across the
+       wrap
+   * - ``pkt_jumbo``
+     - frames of 1,519 bytes to 128 KiB whose length modulo a power of two
+       is that of a valid frame, each carrying the number expected next:
+       ``PKT_LENGTH`` for every one
+   * - ``pkt_reset_one_frame``
+     - as ``pkt_reset_mid_frame`` with a reset of one cycle
 
 The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
 search far enough to use up the slots, and ``arrival_restart``, which tests a
-rule of the stream watchdog. Three more rows run packet cases with bench
-options:
+rule of the stream watchdog, and ``count_wrap``, ``deadline_tie`` and
+``deadline_miss``. More rows run packet cases with bench options:
 
 * ``top_pkt_regs``: the register tests on the packet top;
 * ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in
   40% of cycles and AXI4-Lite waits of up to 3 cycles;
 * ``top_pkt_reset_mid_case``: ``pkt_loss_decim1`` with a reset in mid-case
-  and the sink ready in 60% of cycles.
+  and the sink ready in 60% of cycles;
+* ``top_pkt_reset_one_cycle``: ``pkt_loss_decim1`` with a reset of one
+  cycle, and ``top_pkt_sink_stall_reset`` as in the stream variant;
+* ``top_pkt_plan_limits``, ``top_pkt_coef_reset`` and ``top_pkt_rw_race``.
 
 The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``), which *Front end and normalization* describes in its

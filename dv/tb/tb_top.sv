@@ -447,6 +447,10 @@ module tb_top
         u_harness.apply_reset(RESET_CYCLES);
         run_coef_reset();
       end
+      "rw_race": begin
+        u_harness.apply_reset(RESET_CYCLES);
+        run_read_write_race();
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

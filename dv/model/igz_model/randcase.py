@@ -298,6 +298,13 @@ def random_case(seed):
         if clear_at == index:
             accesses.append({"after": slot, "kind": "W", "reg": "CTRL", "data": P.CTRL_CNT_CLEAR})
 
+    # Watchdog off once the input has ended. Fills made after the end stop
+    # when the clusterer holds no unfired cluster, which the model sees up to
+    # a sweep earlier than the RTL, and fill data can open clusters of their
+    # own (a dead channel under zero-DM subtraction), so the fill count there
+    # is not predicted exactly.
+    accesses.append({"after": slots, "kind": "W", "reg": "FE_PERIOD", "data": 0})
+
     # Bench timing, and a reset somewhere in the first half of the input
     approximate_end = LEAD_IN + slots * period + sum(gaps.values())
     bench = {

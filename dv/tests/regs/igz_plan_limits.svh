@@ -51,24 +51,39 @@ task automatic limit_refused_plan(input string name, input logic [3:0] cause,
   $display("plan limits: %s refused, MAX_DELAY %0d", name, max_delay);
 endtask
 
-// Feed spectra until a pending plan has switched
-task automatic limit_switch(input string name, input int applied, input bit epoch);
+// Feed spectra until a pending plan has switched. Meanwhile every COEF word
+// is read back, so some reads meet the plan load of the dedispersion unit,
+// and PLAN_APPLIED is cleared back to back, so one clear meets its event.
+task automatic limit_switch(input string name, input int applied, input bit epoch,
+                            input logic [31:0] pattern[]);
   logic [31:0] status;
+  int polls;
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 32'(1 << IRQ_PLAN_APPLIED));
+  irq_high_cycles = 0;
+  polls = 0;
   feed_run = 1;
   fork
     feed_spectra(100);
     begin
-      wait_idle_status(status);
+      do begin
+        foreach (pattern[c]) begin
+          expect_reg(coef_addr(c), pattern[c], 32'h00FF_FFFF);
+          u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_APPLIED));
+        end
+        read_value(REG_STATUS, status);
+        polls++;
+      end while (status[STATUS_BUSY] && polls < LIMIT_POLLS);
       feed_run = 0;
     end
   join
   if (status[STATUS_PLAN_ERR] || status[STATUS_PENDING] || !status[STATUS_ACTIVE] ||
-      status[STATUS_EPOCH] !== epoch)
+      status[STATUS_BUSY] || status[STATUS_EPOCH] !== epoch)
     fail($sformatf("plan %s: STATUS 0x%08h after the switch", name, status));
   expect_reg(cnt_addr(CNT_PLAN_APPLIED), applied, '1);
-  expect_reg(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_APPLIED), 32'(1 << IRQ_PLAN_APPLIED));
+  if (irq_high_cycles == 0) fail($sformatf("plan %s: PLAN_APPLIED lost to a W1C clear", name));
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 0);
   u_harness.u_axil.write_ok(REG_IRQ_STATUS, 32'h7F);
-  $display("plan limits: %s switched", name);
+  $display("plan limits: %s switched, o_irq high for %0d cycles", name, irq_high_cycles);
 endtask
 
 // ==========================================================================
@@ -229,12 +244,12 @@ task automatic test_limit_accept();
   if (!status[STATUS_BUSY] || !status[STATUS_PENDING])
     fail($sformatf("plan A: STATUS 0x%08h, still pending expected", status));
 
-  limit_switch("A", 1, 1'b1);
+  limit_switch("A", 1, 1'b1, pattern);
   expect_reg(REG_PLAN_DM0, 0, '1);
-  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 0);
 
   // Plan B takes the bottom of every range, with DM0 near its top
-  foreach (pattern[c]) u_harness.u_axil.write_ok(coef_addr(c), c == 0 ? 1 : 0);
+  foreach (pattern[c]) pattern[c] = (c == 0) ? 1 : 32'h0000_0100 - 32'(c);
+  foreach (pattern[c]) u_harness.u_axil.write_ok(coef_addr(c), pattern[c]);
   u_harness.u_axil.write_ok(REG_PLAN_NDM, 16);
   u_harness.u_axil.write_ok(REG_PLAN_DM0, 65_520);
   u_harness.u_axil.write_ok(REG_PLAN_DECIM, 1);
@@ -249,8 +264,8 @@ task automatic test_limit_accept();
   wait_pending(status);
   if (status[STATUS_PLAN_ERR])
     fail($sformatf("plan B: STATUS 0x%08h, refused", status));
-  expect_reg(REG_MAX_DELAY, expected_delay(24'd1, 65_520, 16), 32'hFFFF);
-  limit_switch("B", 2, 1'b0);
+  expect_reg(REG_MAX_DELAY, expected_delay(24'h00_00FF, 65_520, 16), 32'hFFFF);
+  limit_switch("B", 2, 1'b0, pattern);
 endtask
 
 
@@ -302,4 +317,69 @@ task automatic run_coef_reset();
     $display("coef reset: reset %0d cycles after the write, COEF[%0d] checked", offset, channel);
   end
   expect_reg(REG_STATUS, 0, '1);
+endtask
+
+// ==========================================================================
+// READ AND WRITE OF ONE REGISTER
+// ==========================================================================
+// A read and a write of one register are offered at offsets of -3 to 3
+// cycles, with the write's beats together or 2 cycles apart. A read whose
+// AR is taken no later than the write's last beat returns the old value,
+// a later one the new value. COEF sits in a RAM with one port, the others
+// in flops.
+task automatic run_read_write_race();
+  logic [11:0] targets[5];
+  logic [31:0] masks[5];
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  logic [31:0] data;
+  logic [31:0] expected;
+  logic [1:0] resp;
+  logic [1:0] read_resp;
+  int trial;
+  int same_cycle;
+  first_cycle_access();
+  restore_after_first_access();
+  same_cycle = 0;
+  targets = '{coef_addr(0), coef_addr(NCHAN - 1), REG_MASK_BASE, REG_PLAN_DM0, REG_FE_TIMEOUT};
+  masks = '{32'h00FF_FFFF, 32'h00FF_FFFF, mask_bits(0), 32'h0000_FFFF, 32'h00FF_FFFF};
+  trial = 0;
+  foreach (targets[i]) begin
+    for (int write_skew = -2; write_skew <= 2; write_skew += 2) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        trial++;
+        old_value = (32'h0012_3400 + 32'(trial)) & masks[i];
+        new_value = (32'h00AB_CD00 + 32'(trial)) & masks[i];
+        u_harness.u_axil.write_ok(targets[i], old_value);
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(negedge u_harness.clk);
+            u_harness.u_axil.write_skew(targets[i], new_value, 4'hF, write_skew, resp);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(negedge u_harness.clk);
+            u_harness.u_axil.read(targets[i], data, read_resp);
+          end
+        join
+        if (resp !== RESP_OKAY || read_resp !== RESP_OKAY)
+          fail($sformatf("race on 0x%03h: responses %0d and %0d", targets[i], resp, read_resp));
+        expected = (u_harness.u_axil.read_taken_cycle <= u_harness.u_axil.write_taken_cycle) ?
+            old_value : new_value;
+        if (u_harness.u_axil.read_taken_cycle == u_harness.u_axil.write_taken_cycle) same_cycle++;
+        if ((data & masks[i]) !== expected)
+          fail($sformatf(
+               "race on 0x%03h: AR in cycle %0d, last write beat in %0d, read 0x%08h, expected 0x%08h",
+               targets[i],
+               u_harness.u_axil.read_taken_cycle,
+               u_harness.u_axil.write_taken_cycle,
+               data,
+               expected
+               ));
+        expect_reg(targets[i], new_value, masks[i]);
+      end
+    end
+  end
+  $display("read and write race: %0d trials, %0d with AR and the last write beat in one cycle",
+           trial, same_cycle);
+  if (same_cycle == 0) fail("no read met its write in one cycle");
 endtask
