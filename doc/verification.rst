@@ -579,11 +579,15 @@ Register tests
    * - COEF write at reset (``+TEST=coef_reset``)
      - reset falling 0 to 3 cycles after both beats of a ``COEF`` write,
        for one cycle at offset 0: the word lands and no response comes
-   * - read and write race (``+TEST=rw_race``)
+   * - register access (``+TEST=rw_race``)
      - a read and a write of two ``COEF`` words, ``MASK[0]``, ``PLAN_DM0``
        and ``FE_TIMEOUT`` offered 3 cycles apart to 3 cycles apart, with
        the write beats together or 2 cycles apart: the old value when AR is
-       taken no later than the last write beat, else the new one
+       taken no later than the last write beat, else the new one. Then every
+       strobe pattern on two ``COEF`` words and three plan registers, a W1C
+       without its strobe, the two low address bits set, ``rvalid`` 3 and
+       ``bvalid`` 2 cycles after their requests while the other response
+       waits, and a second write held off until the first response is taken
 
 The testbench runs under the simulator and under Verilator 5.052, which
 measures coverage. From the ports the same-cycle rule of a counter clear can
@@ -679,9 +683,13 @@ of each bundle.
      - ``STORM_HITS`` 0 with ``STORM_BATCHES`` 1, a storm that starts and
        ends while the sink is stalled past FIFO overflow, a plan with new
        storm limits applied during a storm, with the interrupt status read
-   * - ``decim_plans``, ``ndm_plans``, ``mask_plans``
-     - plans applied mid-stream at ``DECIM`` 1, 8, 3, 3 and 1, with ``NDM``
-       and ``DM0`` changed, and with every channel and then half masked
+   * - ``decim_plans``, ``decim_all``, ``ndm_plans``, ``mask_plans``
+     - plans applied mid-stream at ``DECIM`` 1, 8, 3, 3 and 1, at every
+       ``DECIM`` from 1 to 8 in turn, with ``NDM`` and ``DM0`` changed, and
+       with every channel and then half masked
+   * - ``storm_edge_start``, ``storm_edge_end``
+     - a batch with exactly ``STORM_HITS`` hits, which is not stormy, in the
+       lead-in and at the end of a storm (the counts hold at run seed 1)
    * - ``plan_resync``
      - a source restart two spectra after a plan change and another while
        a plan is pending

@@ -450,6 +450,8 @@ module tb_top
       "rw_race": begin
         u_harness.apply_reset(RESET_CYCLES);
         run_read_write_race();
+        run_strobes_and_offsets();
+        run_channel_timing();
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -383,3 +383,148 @@ task automatic run_read_write_race();
            trial, same_cycle);
   if (same_cycle == 0) fail("no read met its write in one cycle");
 endtask
+
+// ==========================================================================
+// BYTE STROBES AND LOW ADDRESS BITS
+// ==========================================================================
+// Every strobe pattern on COEF words, which sit in a RAM, and on plan
+// registers held in flops. Then accesses with the two low address bits set.
+task automatic run_strobes_and_offsets();
+  logic [11:0] targets[5];
+  logic [31:0] masks[5];
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [31:0] lanes;
+  logic [1:0] resp;
+  targets = '{coef_addr(1), coef_addr(NCHAN - 2), REG_MASK_BASE, REG_PLAN_SNR, REG_PLAN_STORM};
+  masks = '{32'h00FF_FFFF, 32'h00FF_FFFF, mask_bits(0), 32'h0FFF_FFFF, 32'h00FF_FFFF};
+  foreach (targets[i]) begin
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      value = 32'h1122_3344 ^ 32'(strobe * 32'h0101_0101);
+      u_harness.u_axil.write_ok(targets[i], value);
+      u_harness.u_axil.write_skew(targets[i], 32'hA5C3_5AE7, 4'(strobe), 0, resp);
+      if (resp !== RESP_OKAY) fail($sformatf("strobed write of 0x%03h: response %0d", targets[i], resp));
+      lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+      expect_reg(targets[i], (32'hA5C3_5AE7 & lanes) | (value & ~lanes), masks[i]);
+    end
+  end
+
+  // IRQ_STATUS: a W1C without the low strobe leaves the bit set
+  u_harness.u_axil.write_ok(REG_PLAN_DECIM, 0);
+  u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+  do read_value(REG_STATUS, data); while (data[STATUS_BUSY]);
+  u_harness.u_axil.write_skew(REG_IRQ_STATUS, 32'h0000_00FF, 4'b1110, 0, resp);
+  expect_reg(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR), 32'h7F);
+  u_harness.u_axil.write_skew(REG_IRQ_STATUS, 32'h0000_00FF, 4'b0001, 0, resp);
+  expect_reg(REG_IRQ_STATUS, 0, 32'h7F);
+  u_harness.u_axil.write_ok(REG_PLAN_DECIM, 1);
+
+  // Low address bits ignored, for reads, writes and decode errors
+  expect_reg(REG_ID + 12'd3, ID_VALUE, '1);
+  u_harness.u_axil.write_ok(REG_FE_DST_IP + 12'd2, 32'h0A0B_0C0D);
+  expect_reg(REG_FE_DST_IP, 32'h0A0B_0C0D, '1);
+  expect_reg(REG_FE_DST_IP + 12'd1, 32'h0A0B_0C0D, '1);
+  u_harness.u_axil.write_ok(REG_FE_DST_IP, 0);
+  for (int c = 2; c <= 4; c++) u_harness.u_axil.write_ok(coef_addr(c), 0);
+  u_harness.u_axil.write_ok(coef_addr(3) + 12'd3, 32'h0076_5432);
+  expect_reg(coef_addr(3), 32'h0076_5432, 32'h00FF_FFFF);
+  expect_reg(coef_addr(3) + 12'd1, 32'h0076_5432, 32'h00FF_FFFF);
+  expect_reg(coef_addr(2), 0, 32'h00FF_FFFF);
+  expect_reg(coef_addr(4), 0, 32'h00FF_FFFF);
+  write_expect(12'h01E, 32'hFFFF_FFFF, RESP_DECERR);
+  u_harness.u_axil.read(12'h07D, data, resp);
+  if (resp !== RESP_DECERR) fail($sformatf("read 0x07D: response %0d, expected DECERR", resp));
+  $display("strobes and address offsets done");
+endtask
+
+// ==========================================================================
+// CHANNEL TIMING
+// ==========================================================================
+// rvalid three cycles after AR and bvalid two cycles after the last write
+// beat, with the other channel's response held back by the master, and a
+// second write held off until the first response is taken.
+task automatic wait_valid(input bit read_channel, output longint seen);
+  int waited;
+  waited = 0;
+  do begin
+    @(posedge u_harness.clk);
+    waited++;
+  end while ((read_channel ? u_harness.rvalid : u_harness.bvalid) !== 1'b1 && waited < 200);
+  seen = u_harness.u_axil.cycle;
+  @(negedge u_harness.clk);
+endtask
+
+task automatic run_channel_timing();
+  longint seen;
+  longint first_write;
+  logic [31:0] data;
+  logic [1:0] resp;
+  logic [11:0] addrs[4];
+  addrs = '{REG_ID, REG_FE_GAP, cnt_addr(CNT_CYCLES), REG_PLAN_CLUS};
+
+  // Reads alone
+  foreach (addrs[i]) begin
+    u_harness.u_axil.send_ar(addrs[i], 0);
+    wait_valid(1, seen);
+    if (seen != u_harness.u_axil.read_taken_cycle + 3)
+      fail($sformatf("read 0x%03h: AR in cycle %0d, rvalid in %0d, expected 3 cycles later",
+                     addrs[i], u_harness.u_axil.read_taken_cycle, seen));
+    u_harness.u_axil.take_r(data, resp);
+  end
+
+  // Write alone, then a read while its response waits
+  fork
+    u_harness.u_axil.send_aw(REG_FE_TIMEOUT, 0);
+    u_harness.u_axil.send_w(32'h0000_1234, 4'hF, 2);
+  join
+  first_write = u_harness.u_axil.write_taken_cycle;
+  wait_valid(0, seen);
+  if (seen != first_write + 2)
+    fail($sformatf("write: last beat in cycle %0d, bvalid in %0d, expected 2 cycles later",
+                   first_write, seen));
+  u_harness.u_axil.send_ar(REG_FE_TIMEOUT, 0);
+  wait_valid(1, seen);
+  if (seen != u_harness.u_axil.read_taken_cycle + 3)
+    fail($sformatf("read beside a waiting write response: rvalid %0d cycles after AR",
+                   seen - u_harness.u_axil.read_taken_cycle));
+  u_harness.u_axil.take_r(data, resp);
+  if (data !== 32'h0000_1234) fail($sformatf("FE_TIMEOUT read 0x%08h, expected 0x1234", data));
+
+  // A second write offered while the first response waits is taken only after it
+  fork
+    begin
+      u_harness.u_axil.send_aw(REG_FE_TIMEOUT, 0);
+    end
+    begin
+      u_harness.u_axil.send_w(32'h0000_5678, 4'hF, 0);
+    end
+    begin
+      repeat (20) @(negedge u_harness.clk);
+      if (u_harness.u_axil.aw_taken_cycle > first_write || u_harness.u_axil.w_taken_cycle > first_write)
+        fail("second write taken while the first response waited");
+      u_harness.u_axil.take_b(resp);
+    end
+  join
+  if (u_harness.u_axil.write_taken_cycle <= u_harness.u_axil.b_taken_cycle)
+    fail($sformatf("second write taken in cycle %0d, first response in %0d",
+                   u_harness.u_axil.write_taken_cycle, u_harness.u_axil.b_taken_cycle));
+  u_harness.u_axil.take_b(resp);
+  expect_reg(REG_FE_TIMEOUT, 32'h0000_5678, '1);
+
+  // A write while a read response waits
+  u_harness.u_axil.send_ar(REG_ID, 0);
+  repeat (6) @(negedge u_harness.clk);
+  fork
+    u_harness.u_axil.send_aw(REG_FE_TIMEOUT, 0);
+    u_harness.u_axil.send_w(32'h0000_0000, 4'hF, 0);
+  join
+  wait_valid(0, seen);
+  if (seen != u_harness.u_axil.write_taken_cycle + 2)
+    fail($sformatf("write beside a waiting read response: bvalid %0d cycles after the last beat",
+                   seen - u_harness.u_axil.write_taken_cycle));
+  u_harness.u_axil.take_b(resp);
+  if (u_harness.rvalid !== 1'b1) fail("read response dropped while it waited");
+  u_harness.u_axil.take_r(data, resp);
+  if (data !== ID_VALUE) fail($sformatf("waiting read returned 0x%08h", data));
+  $display("channel timing done");
+endtask
