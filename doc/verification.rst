@@ -693,6 +693,9 @@ of each bundle.
    * - ``plan_resync``
      - a source restart two spectra after a plan change and another while
        a plan is pending
+   * - ``resync_run_max``
+     - ``RESYNC_RUN`` 15: two strays, then a restart taken on the sixteenth
+       spectrum of its numbering
    * - ``gap_clamp``, ``fe_retune``
      - ``GAP_FILL_MAX`` 15 acting as 8 and ``RESYNC_RUN`` 0 as 1, front-end
        settings changed under traffic
@@ -861,6 +864,9 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_count_wrap``
      - sequence numbers crossing 2^48, a displacement of 4 held across the
        wrap
+   * - ``pkt_resync_held``
+     - hold timeout off, ``RESYNC_RUN`` 2: a restart completes while three
+       packets wait behind a lost one, which is filled before them
    * - ``pkt_jumbo``
      - frames of 1,519 bytes to 128 KiB whose length modulo a power of two
        is that of a valid frame, each carrying the number expected next:
