@@ -703,9 +703,11 @@ of each bundle.
      - outages that reach the watchdog's fill limit exactly and exceed it by
        one, without a plan (``GAP_FILL_MAX``) and with one
        (``DECIM x (W + 8)``)
-   * - ``deadline_tie``, ``deadline_miss``
+   * - ``deadline_tie``, ``deadline_miss``, ``deadline_straddle``
      - every spectrum ends in the cycle of its watchdog deadline (no fill),
-       or one cycle after it (a fill, then the spectrum late)
+       or one cycle after it (a fill, then the spectrum late), and spectra
+       with idle cycles between their beats that start before the deadline
+       and end after it
    * - ``dead_status``
      - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
        channels go dead at the slots the model gives
@@ -878,8 +880,8 @@ The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
 search far enough to use up the slots, and ``arrival_restart``, which tests a
-rule of the stream watchdog, and ``count_wrap``, ``deadline_tie`` and
-``deadline_miss``. More rows run packet cases with bench options:
+rule of the stream watchdog, and ``count_wrap`` and the three
+``deadline_*`` cases. More rows run packet cases with bench options:
 
 * ``top_pkt_regs``: the register tests on the packet top;
 * ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in

@@ -40,6 +40,9 @@ task automatic limit_refused_plan(input string name, input logic [3:0] cause,
                                   input longint max_delay);
   logic [31:0] status;
   u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+  read_value(REG_STATUS, status);
+  if (!status[STATUS_BUSY] || status[STATUS_PLAN_ERR] || status[STATUS_CAUSE_LSB+:4] != 0)
+    fail($sformatf("plan %s: STATUS 0x%08h right after APPLY, BUSY alone expected", name, status));
   wait_idle_status(status);
   limit_refused++;
   if (!status[STATUS_PLAN_ERR] || status[STATUS_PENDING] || status[STATUS_CAUSE_LSB+:4] !== cause)
@@ -204,8 +207,9 @@ task automatic test_limit_accept();
 
   u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
   read_value(REG_STATUS, status);
-  if (!status[STATUS_BUSY] || status[STATUS_PLAN_ERR])
-    fail($sformatf("plan A: STATUS 0x%08h after APPLY, BUSY without PLAN_ERR expected", status));
+  if (!status[STATUS_BUSY] || status[STATUS_PLAN_ERR] || status[STATUS_CAUSE_LSB+:4] != 0)
+    fail($sformatf("plan A: STATUS 0x%08h after APPLY, BUSY without PLAN_ERR or CAUSE expected",
+                   status));
 
   // COEF read while validation scans it
   foreach (pattern[c]) expect_reg(coef_addr(c), pattern[c], 32'h00FF_FFFF);
