@@ -708,6 +708,10 @@ of each bundle.
        or one cycle after it (a fill, then the spectrum late), and spectra
        with idle cycles between their beats that start before the deadline
        and end after it
+   * - ``snr_saturate``
+     - ``NORM_GAIN`` 0.3 and ``SNR_FLOOR`` 1: a bright width-16 pulse
+       saturates S/N at 255.996 in many members, so the best member is
+       decided by time and DM
    * - ``dead_status``
      - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
        channels go dead at the slots the model gives
@@ -723,6 +727,8 @@ Other rows replay a case with bench options:
 * ``top_reset_mid_case``, ``top_outage_reset`` and ``top_cw_sk_reset``:
   ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case;
 * ``top_reset_one_cycle``: ``plan_midstream`` with a reset of one cycle;
+* ``top_reset_pending``: ``plan_midstream`` with a reset about 800 cycles
+  after the APPLY of its plan change, while that plan is pending;
 * ``top_sink_stall_reset``: ``sink_stall`` with a reset while the sink is
   stalled and the FIFO full;
 * ``top_plan_limits``, ``top_coef_reset`` and ``top_rw_race``: the register
@@ -889,7 +895,8 @@ rule of the stream watchdog, and ``count_wrap`` and the three
 * ``top_pkt_reset_mid_case``: ``pkt_loss_decim1`` with a reset in mid-case
   and the sink ready in 60% of cycles;
 * ``top_pkt_reset_one_cycle``: ``pkt_loss_decim1`` with a reset of one
-  cycle, and ``top_pkt_sink_stall_reset`` as in the stream variant;
+  cycle, and ``top_pkt_sink_stall_reset`` and ``top_pkt_reset_pending`` as
+  in the stream variant;
 * ``top_pkt_plan_limits``, ``top_pkt_coef_reset`` and ``top_pkt_rw_race``.
 
 The parser and the reorder window also have unit testbenches (``prx_parse``
