@@ -585,7 +585,8 @@ Register tests
        the write beats together or 2 cycles apart: the old value when AR is
        taken no later than the last write beat, else the new one. Then every
        strobe pattern on two ``COEF`` words and three plan registers, a W1C
-       without its strobe, the two low address bits set, ``rvalid`` 3 and
+       without its strobe, ``o_irq`` following ``IRQ_ENABLE`` over a pending
+       bit, the two low address bits set, ``rvalid`` 3 and
        ``bvalid`` 2 cycles after their requests while the other response
        waits, and a second write held off until the first response is taken
 
@@ -875,6 +876,10 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_resync_held``
      - hold timeout off, ``RESYNC_RUN`` 2: a restart completes while three
        packets wait behind a lost one, which is filled before them
+   * - ``pkt_dst_change``
+     - ``FE_DST_PORT`` and ``FE_DST_IP`` changed under traffic with the hold
+       timeout off: 6 and then 11 frames dropped as ``PKT_DST``, the window
+       slides over both gaps
    * - ``pkt_jumbo``
      - frames of 1,519 bytes to 128 KiB whose length modulo a power of two
        is that of a valid frame, each carrying the number expected next:

@@ -388,6 +388,14 @@ task automatic run_read_write_race();
   if (same_cycle == 0) fail("no read met its write in one cycle");
 endtask
 
+// o_irq a few cycles after the write response that changed its inputs
+task automatic check_irq_level(input logic expected);
+  repeat (3) @(negedge u_harness.clk);
+  if (u_harness.irq !== expected)
+    fail($sformatf("o_irq %b, expected %b with IRQ_STATUS and IRQ_ENABLE as written",
+                   u_harness.irq, expected));
+endtask
+
 // ==========================================================================
 // BYTE STROBES AND LOW ADDRESS BITS
 // ==========================================================================
@@ -419,8 +427,21 @@ task automatic run_strobes_and_offsets();
   do read_value(REG_STATUS, data); while (data[STATUS_BUSY]);
   u_harness.u_axil.write_skew(REG_IRQ_STATUS, 32'h0000_00FF, 4'b1110, 0, resp);
   expect_reg(REG_IRQ_STATUS, 32'(1 << IRQ_PLAN_ERROR), 32'h7F);
+
+  // o_irq follows IRQ_ENABLE over a pending bit
+  check_irq_level(1'b0);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 32'h7F & ~32'(1 << IRQ_PLAN_ERROR));
+  check_irq_level(1'b0);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 32'(1 << IRQ_PLAN_ERROR));
+  check_irq_level(1'b1);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 0);
+  check_irq_level(1'b0);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 32'h7F);
+  check_irq_level(1'b1);
   u_harness.u_axil.write_skew(REG_IRQ_STATUS, 32'h0000_00FF, 4'b0001, 0, resp);
   expect_reg(REG_IRQ_STATUS, 0, 32'h7F);
+  check_irq_level(1'b0);
+  u_harness.u_axil.write_ok(REG_IRQ_ENABLE, 0);
   u_harness.u_axil.write_ok(REG_PLAN_DECIM, 1);
 
   // Low address bits ignored, for reads, writes and decode errors
