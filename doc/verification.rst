@@ -781,7 +781,10 @@ spectra, which have no packet form.
        (short, long, duplicate, swap, stray, counter skip, at most one skip
        beyond ``GAP_FILL_MAX``), up to two outages shorter than the
        watchdog's fill limit, gaps, idle cycles inside spectra, jitter, and a
-       burst only with the watchdog off
+       burst only with the watchdog off. The watchdog is turned off after
+       the last spectrum, because after the input ends it may run on for an
+       unfired cluster, which the model sees fire up to a sweep earlier than
+       the RTL.
    * - sky
      - three to eight pulses at ideal S/N 12 to 45 outside the blanked
        stretches, CW and impulses in some cases, a dead channel in some
