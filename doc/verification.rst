@@ -709,6 +709,8 @@ of each bundle.
        or one cycle after it (a fill, then the spectrum late), and spectra
        with idle cycles between their beats that start before the deadline
        and end after it
+   * - ``long_spectra``
+     - long spectra of 8 to 2,048 beats, each dropped whole (watchdog off)
    * - ``snr_saturate``
      - ``NORM_GAIN`` 0.3 and ``SNR_FLOOR`` 1: a bright width-16 pulse
        saturates S/N at 255.996 in many members, so the best member is
@@ -894,8 +896,8 @@ The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
 search far enough to use up the slots, and ``arrival_restart``, which tests a
-rule of the stream watchdog, and ``count_wrap`` and the three
-``deadline_*`` cases. More rows run packet cases with bench options:
+rule of the stream watchdog, and ``count_wrap``, ``long_spectra`` and the
+three ``deadline_*`` cases. More rows run packet cases with bench options:
 
 * ``top_pkt_regs``: the register tests on the packet top;
 * ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in
