@@ -377,6 +377,10 @@ These keys come on top of those of the stream cases.
    * - ``noise``
      - random ``tkeep`` and ``tuser`` on every beat but the last
      - valid
+   * - ``null_last``
+     - one more beat after the last with no ``tkeep`` bit set, so the beat
+       before it counts eight bytes
+     - as for the frame so lengthened
 
 Bundle of the packet variant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -885,6 +889,11 @@ case runs at the test build with the hold timeout on unless stated, and test
      - ``FE_DST_PORT`` and ``FE_DST_IP`` changed under traffic with the hold
        timeout off: 6 and then 11 frames dropped as ``PKT_DST``, the window
        slides over both gaps
+   * - ``pkt_null_keep``
+     - frames that end in a beat with no ``tkeep`` bit set (fault
+       ``null_last``), so every earlier beat counts eight bytes: valid at
+       90, 96 and 1,512 bytes, dropped at 56, 64, 88 and 1,520 bytes and
+       under a bad checksum and a MAC error
    * - ``pkt_jumbo``
      - frames of 1,519 bytes to 128 KiB whose length modulo a power of two
        is that of a valid frame, each carrying the number expected next:

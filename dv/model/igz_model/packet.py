@@ -123,12 +123,13 @@ def build_frame(powers, seq, nchan, link, impair=None):
     return data, int(bool(impair.get("mac_err")))
 
 
-def frame_beats(data, tuser, idle_first, beat_idle, rng, noise=False):
+def frame_beats(data, tuser, idle_first, beat_idle, rng, noise=False, null_last=False):
     """Beats (idle, tlast, tuser, tkeep, tdata) of one frame.
 
     Bytes past the end of the frame on the last beat are random, and with
     noise set so are tkeep and tuser of the other beats, which the input
-    ignores.
+    ignores. With null_last the frame ends in an extra beat with no tkeep
+    bit set, so its length becomes eight bytes for every beat before it.
     """
     nbeats = max(1, -(-len(data) // BEAT_BYTES))
     out = []
@@ -151,6 +152,10 @@ def frame_beats(data, tuser, idle_first, beat_idle, rng, noise=False):
         else:
             idle = int(rng.integers(0, beat_idle + 1)) if beat_idle else 0
         out.append((idle, int(last), user, keep, word))
+    if null_last:
+        idle, _, _, _, word = out[-1]
+        out[-1] = (idle, 0, 0, 0xFF, word)
+        out.append((0, 1, tuser, 0, int(rng.integers(0, 1 << 63))))
     return out
 
 
@@ -454,6 +459,7 @@ class PacketFrontEnd(StreamFrontEnd):
 
 # CASE FRAMES
 FAULT_KEYS = {
+    "null_last",
     "mac_err",
     "ethertype",
     "ip_version",
@@ -562,7 +568,9 @@ def packet_beats(builder):
         if start is None:
             start = cycle + 1 + sched.gaps[index]
         start = max(start, cycle + 1)
-        frame = frame_beats(data, tuser, start - cycle - 1, beat_idle, builder.rng, noise or fault.get("noise"))
+        frame = frame_beats(
+            data, tuser, start - cycle - 1, beat_idle, builder.rng, noise or fault.get("noise"), fault.get("null_last", False)
+        )
         firsts.append(len(beats))
         for beat in frame:
             cycle += 1 + beat[0]
