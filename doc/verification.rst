@@ -582,7 +582,9 @@ Register tests
        to back while each plan switches, and ``o_irq`` must be seen high.
    * - COEF write at reset (``+TEST=coef_reset``)
      - reset falling 0 to 3 cycles after both beats of a ``COEF`` write,
-       for one cycle at offset 0: the word lands and no response comes
+       for one cycle at offset 0: the word lands and no response comes.
+       Then a reset in the middle of a validation: reset values, and the
+       next APPLY validated from them
    * - register access (``+TEST=rw_race``)
      - a read and a write of two ``COEF`` words, ``MASK[0]``, ``PLAN_DM0``
        and ``FE_TIMEOUT`` offered 3 cycles apart to 3 cycles apart, with
@@ -692,6 +694,9 @@ of each bundle.
      - plans applied mid-stream at ``DECIM`` 1, 8, 3, 3 and 1, at every
        ``DECIM`` from 1 to 8 in turn, with ``NDM`` and ``DM0`` changed, and
        with every channel and then half masked
+   * - ``sk_plans``
+     - CW in 8 channels while plans change the SK block in mid-block (M 64,
+       256, 16, SK off, 64)
    * - ``storm_edge_start``, ``storm_edge_end``
      - a batch with exactly ``STORM_HITS`` hits, which is not stormy, in the
        lead-in and at the end of a storm (the counts hold at run seed 1)

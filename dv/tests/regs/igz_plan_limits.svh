@@ -321,6 +321,25 @@ task automatic run_coef_reset();
     $display("coef reset: reset %0d cycles after the write, COEF[%0d] checked", offset, channel);
   end
   expect_reg(REG_STATUS, 0, '1);
+
+  // Reset in the middle of a validation, then a validation from reset values
+  for (int c = 0; c < NCHAN; c++) u_harness.u_axil.write_ok(coef_addr(c), 32'(c + 1));
+  u_harness.u_axil.write_ok(REG_PLAN_NDM, 16);
+  u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+  repeat (NCHAN / 2) @(negedge u_harness.clk);
+  u_harness.rst_n = 1'b0;
+  repeat (2) @(negedge u_harness.clk);
+  u_harness.rst_n = 1'b1;
+  first_cycle_access();
+  check_reset_values();
+  restore_after_first_access();
+  u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_APPLY));
+  wait_idle_status(value);
+  if (!value[STATUS_PLAN_ERR] || value[STATUS_CAUSE_LSB+:4] !== CAUSE_NDM || value[STATUS_ACTIVE])
+    fail($sformatf("plan after a reset in validation: STATUS 0x%08h, NDM refusal expected", value));
+  expect_reg(cnt_addr(CNT_PLAN_REFUSED), 1, '1);
+  expect_reg(cnt_addr(CNT_PLAN_APPLIED), 0, '1);
+  $display("coef reset: reset during validation done");
 endtask
 
 // ==========================================================================
