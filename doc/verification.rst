@@ -724,6 +724,9 @@ of each bundle.
      - ``NORM_GAIN`` 0.3 and ``SNR_FLOOR`` 1: a bright width-16 pulse
        saturates S/N at 255.996 in many members, so the best member is
        decided by time and DM
+   * - ``skflag_status``
+     - ``SKFLAG`` read in the middle of SK blocks while CW in 8 channels is
+       flagged, against the flags of the model's blocks
    * - ``dead_status``
      - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
        channels go dead at the slots the model gives
