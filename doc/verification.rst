@@ -177,8 +177,10 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
      - register accesses in list order: ``after`` (slot), ``kind`` (``R`` or
        ``W``), ``reg``, ``data`` and, for reads, ``mask``. A read whose
        ``data`` is ``"model"`` expects a counter's value from a model run of
-       the input and writes before it, or the contents of a register that
-       only the case writes.
+       the input and writes before it, a word of ``DEAD`` or ``SKFLAG``
+       from such a run (the RTL may be up to a spectrum behind it, so the read
+       is placed away from a mark or a block end), or the contents of a
+       register that only the case writes.
    * - ``bench``
      - testbench plusargs by name (``sink_ready``, ``reset_at``, ...), written
        to ``plusargs.txt`` in the bundle and placed after those of the test
@@ -726,7 +728,7 @@ of each bundle.
        decided by time and DM
    * - ``skflag_status``
      - ``SKFLAG`` read in the middle of SK blocks while CW in 8 channels is
-       flagged, against the flags of the model's blocks
+       flagged, against the model
    * - ``dead_status``
      - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
        channels go dead at the slots the model gives

@@ -332,6 +332,8 @@ class CaseBuilder:
                 if key not in counter_runs:
                     counter_runs[key] = self.counters_before(index)
                 value = counter_runs[key].get((op.addr - P.REG_CNT_BASE) >> 2, 0)
+            elif P.REG_DEAD_BASE <= op.addr < P.REG_SKFLAG_BASE + 32:
+                value = self.channel_word_before(index, op.addr)
             else:
                 value = self.register_before(index, op.addr)
             op.data = value & op.mask
@@ -350,6 +352,21 @@ class CaseBuilder:
         writes = [op for op in self.regops[:index] if op.kind == "W"]
         result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1))
         return result.counters
+
+    def channel_word_before(self, index, addr):
+        """A word of DEAD or SKFLAG after the spectra that come before regops[index]."""
+        spectra = max(self.regops[index].ord, 0)
+        beats = []
+        for beat in self.beats:
+            if spectra == 0:
+                break
+            beats.append(beat)
+            spectra -= beat[1]
+        writes = [op for op in self.regops[:index] if op.kind == "W"]
+        result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), variant=self.variant)
+        flags = result.dead if addr < P.REG_SKFLAG_BASE else result.sk_flag
+        word = (addr & 0x1F) >> 2
+        return sum(1 << bit for bit in range(32) if 32 * word + bit < self.nchan and flags[32 * word + bit])
 
     def register_before(self, index, addr):
         """Contents of a register written only by the case, as the writes before regops[index] left it."""

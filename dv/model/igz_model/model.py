@@ -206,4 +206,6 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
     result.triggers = search.triggers
     result.batch_done = search.batch_done
     result.front_end = fe
+    result.dead = search.norm.dead.copy()
+    result.sk_flag = search.rfi.sk_flag.copy()
     return result
