@@ -743,6 +743,9 @@ Other rows replay a case with bench options:
   cycles and AXI4-Lite waits of up to 3 and 2 cycles;
 * ``top_reset_mid_case``, ``top_outage_reset`` and ``top_cw_sk_reset``:
   ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case;
+* ``top_cluster_w0_backpressure``: ``cluster_w0`` (63 records) with the
+  sink ready in 30% of cycles and AXI4-Lite waits of up to 3 cycles, also
+  in the packet variant;
 * ``top_reset_one_cycle``: ``plan_midstream`` with a reset of one cycle;
 * ``top_reset_pending``: ``plan_midstream`` with a reset about 800 cycles
   after the APPLY of its plan change, while that plan is pending;
