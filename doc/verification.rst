@@ -731,7 +731,8 @@ of each bundle.
        flagged, against the model
    * - ``dead_status``
      - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
-       channels go dead at the slots the model gives
+       channels go dead, each ``DEAD`` read 45 slots or more from the marks
+       the model gives at run seeds 1 to 20
    * - ``random:1`` to ``random:4``
      - constrained-random cases, below
 
@@ -750,7 +751,7 @@ Other rows replay a case with bench options:
 * ``top_reset_pending``: ``plan_midstream`` with a reset about 800 cycles
   after the APPLY of its plan change, while that plan is pending;
 * ``top_sink_stall_reset``: ``sink_stall`` with a reset while the sink is
-  stalled and the FIFO full;
+  stalled and records are held;
 * ``top_plan_limits``, ``top_coef_reset`` and ``top_rw_race``: the register
   tests above that run on their own.
 
