@@ -178,8 +178,10 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
      - register accesses in list order: ``after`` (slot), ``kind`` (``R`` or
        ``W``), ``reg``, ``data`` and, for reads, ``mask``. A read whose
        ``data`` is ``"model"`` expects a counter's value from a model run of
-       the input and writes before it, or the contents of a register that
-       only the case writes.
+       the input and writes before it, a word of ``DEAD`` or ``SKFLAG``
+       from such a run (the RTL may be up to a spectrum behind it, so the read
+       is placed away from a mark or a block end), or the contents of a
+       register that only the case writes.
    * - ``bench``
      - testbench plusargs by name (``sink_ready``, ``reset_at``, ...), written
        to ``plusargs.txt`` in the bundle and placed after those of the test
@@ -378,6 +380,10 @@ These keys come on top of those of the stream cases.
    * - ``noise``
      - random ``tkeep`` and ``tuser`` on every beat but the last
      - valid
+   * - ``null_last``
+     - one more beat after the last with no ``tkeep`` bit set, so the beat
+       before it counts eight bytes
+     - as for the frame so lengthened
 
 Bundle of the packet variant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -565,6 +571,33 @@ Register tests
    * - interrupt race
      - ``PLAN_ERROR`` raised under back-to-back W1C writes at eight phases,
        ``o_irq`` seen high after every refusal
+   * - plan limits (``+TEST=plan_limits``)
+     - ``MAX_DELAY`` from a refused plan, of a zero ``DM0 + NDM`` and
+       saturated past 16 bits (65,535, 65,536, 65,550 and the largest
+       ``COEF``, ``DM0`` and ``NDM``), each ``RATE`` refusal and its
+       neighbours, ``NDM`` above the build in the high bits of its field,
+       ``SPAN_MAX`` one below ``W`` 255, ``CTRL`` without ``wstrb[0]``, then
+       a plan at the top of every range with a delay of 2,040 at ``NDM_MAX``
+       and one at the bottom with ``DM0`` 65,520. While the first is busy,
+       ``COEF`` is read during validation, writes above ``NCHAN`` are
+       refused and front-end, ``IRQ_ENABLE`` and ``CNT_CLEAR`` writes are
+       taken. Every ``COEF`` word is read and ``PLAN_APPLIED`` cleared back
+       to back while each plan switches, and ``o_irq`` must be seen high.
+   * - COEF write at reset (``+TEST=coef_reset``)
+     - reset falling 0 to 3 cycles after both beats of a ``COEF`` write,
+       for one cycle at offset 0: the word lands and no response comes.
+       Then a reset in the middle of a validation: reset values, and the
+       next APPLY validated from them
+   * - register access (``+TEST=rw_race``)
+     - a read and a write of two ``COEF`` words, ``MASK[0]``, ``PLAN_DM0``
+       and ``FE_TIMEOUT`` offered 3 cycles apart to 3 cycles apart, with
+       the write beats together or 2 cycles apart: the old value when AR is
+       taken no later than the last write beat, else the new one. Then every
+       strobe pattern on two ``COEF`` words and three plan registers, a W1C
+       without its strobe, ``o_irq`` following ``IRQ_ENABLE`` over a pending
+       bit, the two low address bits set, ``rvalid`` 3 and
+       ``bvalid`` 2 cycles after their requests while the other response
+       waits, and a second write held off until the first response is taken
 
 The testbench runs under the simulator and under Verilator 5.052, which
 measures coverage. From the ports the same-cycle rule of a counter clear can
@@ -652,6 +685,63 @@ of each bundle.
      - a spectrum stopped for 1,000 cycles before its last beat: three
        fills at their deadlines, then that spectrum and the two queued
        behind it dropped as late
+   * - ``count_wrap``
+     - the spectrum counter crossing 2^48 with a swap, a gap fill, a
+       duplicate and a pulse across the wrap
+   * - ``dm0_high``
+     - ``DM0`` 65,472, so ``DM0 + NDM - 1`` is 65,535
+   * - ``wrap_deep_decim8``
+     - the deepest accepted delay at ``DECIM`` 8, pulses at trials 0 and 63
+       in one batch and across the delay-line wrap
+   * - ``cluster_w0``, ``cluster_wmax``, ``span_min``, ``dmwin_max``
+     - ``W`` 0, ``W`` 255 with ``SPAN_MAX`` equal to it (a merged cluster
+       closed by ``SPAN_MAX``), ``SPAN_MAX`` and ``W`` of 1, ``DMWIN``
+       1,023
+   * - ``storm_zero``, ``storm_stall``, ``storm_plan``
+     - ``STORM_HITS`` 0 with ``STORM_BATCHES`` 1, a storm that starts and
+       ends while the sink is stalled past FIFO overflow, a plan with new
+       storm limits applied during a storm, with the interrupt status read
+   * - ``decim_plans``, ``decim_all``, ``ndm_plans``, ``mask_plans``
+     - plans applied mid-stream at ``DECIM`` 1, 8, 3, 3 and 1, at every
+       ``DECIM`` from 1 to 8 in turn, with ``NDM`` and ``DM0`` changed, and
+       with every channel and then half masked
+   * - ``sk_plans``
+     - CW in 8 channels while plans change the SK block in mid-block (M 64,
+       256, 16, SK off, 64)
+   * - ``storm_edge_start``, ``storm_edge_end``
+     - a batch with exactly ``STORM_HITS`` hits, which is not stormy, in the
+       lead-in and at the end of a storm (the counts hold at run seed 1)
+   * - ``plan_resync``
+     - a source restart two spectra after a plan change and another while
+       a plan is pending
+   * - ``resync_run_max``
+     - ``RESYNC_RUN`` 15: two strays, then a restart taken on the sixteenth
+       spectrum of its numbering
+   * - ``gap_clamp``, ``fe_retune``
+     - ``GAP_FILL_MAX`` 15 acting as 8 and ``RESYNC_RUN`` 0 as 1, front-end
+       settings changed under traffic
+   * - ``watchdog_limit``
+     - outages that reach the watchdog's fill limit exactly and exceed it by
+       one, without a plan (``GAP_FILL_MAX``) and with one
+       (``DECIM x (W + 8)``)
+   * - ``deadline_tie``, ``deadline_miss``, ``deadline_straddle``
+     - every spectrum ends in the cycle of its watchdog deadline (no fill),
+       or one cycle after it (a fill, then the spectrum late), and spectra
+       with idle cycles between their beats that start before the deadline
+       and end after it
+   * - ``long_spectra``
+     - long spectra of 8 to 2,048 beats, each dropped whole (watchdog off)
+   * - ``snr_saturate``
+     - ``NORM_GAIN`` 0.3 and ``SNR_FLOOR`` 1: a bright width-16 pulse
+       saturates S/N at 255.996 in many members, so the best member is
+       decided by time and DM
+   * - ``skflag_status``
+     - ``SKFLAG`` read in the middle of SK blocks while CW in 8 channels is
+       flagged, against the model
+   * - ``dead_status``
+     - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
+       channels go dead, each ``DEAD`` read 45 slots or more from the marks
+       the model gives at run seeds 1 to 20
    * - ``random:1`` to ``random:4``
      - constrained-random cases, below
 
@@ -662,7 +752,17 @@ Other rows replay a case with bench options:
   ``pulse_widths`` and ``storm`` with the sink ready in 40% and 50% of
   cycles and AXI4-Lite waits of up to 3 and 2 cycles;
 * ``top_reset_mid_case``, ``top_outage_reset`` and ``top_cw_sk_reset``:
-  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case.
+  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case;
+* ``top_cluster_w0_backpressure``: ``cluster_w0`` (63 records) with the
+  sink ready in 30% of cycles and AXI4-Lite waits of up to 3 cycles, also
+  in the packet variant;
+* ``top_reset_one_cycle``: ``plan_midstream`` with a reset of one cycle;
+* ``top_reset_pending``: ``plan_midstream`` with a reset about 800 cycles
+  after the APPLY of its plan change, while that plan is pending;
+* ``top_sink_stall_reset``: ``sink_stall`` with a reset while the sink is
+  stalled and records are held;
+* ``top_plan_limits``, ``top_coef_reset`` and ``top_rw_race``: the register
+  tests above that run on their own.
 
 Seeds
 ~~~~~
@@ -710,7 +810,10 @@ spectra, which have no packet form.
        (short, long, duplicate, swap, stray, counter skip, at most one skip
        beyond ``GAP_FILL_MAX``), up to two outages shorter than the
        watchdog's fill limit, gaps, idle cycles inside spectra, jitter, and a
-       burst only with the watchdog off
+       burst only with the watchdog off. The watchdog is turned off after
+       the last spectrum, because after the input ends it may run on for an
+       unfired cluster, which the model sees fire up to a sweep earlier than
+       the RTL.
    * - sky
      - three to eight pulses at ideal S/N 12 to 45 outside the blanked
        stretches, CW and impulses in some cases, a dead channel in some
@@ -799,20 +902,45 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_full``
      - 40 frames with no idle cycle and no plan: ``PKT_FULL`` between 4 and
        24, every number sent once (``NORM_IDLE_DROP`` exact)
+   * - ``pkt_count_wrap``
+     - sequence numbers crossing 2^48, a displacement of 4 held across the
+       wrap
+   * - ``pkt_resync_held``
+     - hold timeout off, ``RESYNC_RUN`` 2: a restart completes while three
+       packets wait behind a lost one, which is filled before them
+   * - ``pkt_dst_change``
+     - ``FE_DST_PORT`` and ``FE_DST_IP`` changed under traffic with the hold
+       timeout off: 6 and then 11 frames dropped as ``PKT_DST``, the window
+       slides over both gaps
+   * - ``pkt_null_keep``
+     - frames that end in a beat with no ``tkeep`` bit set (fault
+       ``null_last``), so every earlier beat counts eight bytes: valid at
+       90, 96 and 1,512 bytes, dropped at 56, 64, 88 and 1,520 bytes and
+       under a bad checksum and a MAC error
+   * - ``pkt_jumbo``
+     - frames of 1,519 bytes to 128 KiB whose length modulo a power of two
+       is that of a valid frame, each carrying the number expected next:
+       ``PKT_LENGTH`` for every one
+   * - ``pkt_reset_one_frame``
+     - as ``pkt_reset_mid_frame`` with a reset of one cycle
 
 The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
 search far enough to use up the slots, ``arrival_restart``, which tests a
-rule of the stream watchdog, and ``stalled_spectrum``, whose stall inside a
-spectrum has no frame form. Three more rows run packet cases with bench
-options:
+rule of the stream watchdog, ``stalled_spectrum``, whose stall inside a
+spectrum has no frame form, and ``count_wrap``, ``long_spectra`` and the
+three ``deadline_*`` cases. More rows run packet cases with bench options:
 
 * ``top_pkt_regs``: the register tests on the packet top;
 * ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in
   40% of cycles and AXI4-Lite waits of up to 3 cycles;
 * ``top_pkt_reset_mid_case``: ``pkt_loss_decim1`` with a reset in mid-case
-  and the sink ready in 60% of cycles.
+  and the sink ready in 60% of cycles;
+* ``top_pkt_reset_one_cycle``: ``pkt_loss_decim1`` with a reset of one
+  cycle, and ``top_pkt_sink_stall_reset`` and ``top_pkt_reset_pending`` as
+  in the stream variant;
+* ``top_pkt_plan_limits``, ``top_pkt_coef_reset`` and ``top_pkt_rw_race``.
 
 The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``), which *Front end and normalization* describes in its

@@ -306,7 +306,9 @@ class CaseBuilder:
             self.write_plan(-1, self.plans[0][1], None)
         for index in range(1, len(self.plans)):
             after, plan = self.plans[index]
-            self.write_plan(self.ordinal_after_slot(after), plan, self.plans[index - 1][1])
+            # Without a first plan the registers still hold their reset values
+            previous = None if index == 1 and self.case.get("no_plan") else self.plans[index - 1][1]
+            self.write_plan(self.ordinal_after_slot(after), plan, previous)
         for item in self.case.get("writes", []):
             addr = P.__dict__["REG_" + item["reg"]] if isinstance(item["reg"], str) else item["reg"]
             self.regops.append(RegOp(self.ordinal_after_slot(item["after"]), "W", addr, item["data"]))
@@ -335,6 +337,8 @@ class CaseBuilder:
                 if key not in counter_runs:
                     counter_runs[key] = self.counters_before(index)
                 value = counter_runs[key].get((op.addr - P.REG_CNT_BASE) >> 2, 0)
+            elif P.REG_DEAD_BASE <= op.addr < P.REG_SKFLAG_BASE + 32:
+                value = self.channel_word_before(index, op.addr)
             else:
                 value = self.register_before(index, op.addr)
             op.data = value & op.mask
@@ -353,6 +357,21 @@ class CaseBuilder:
         writes = [op for op in self.regops[:index] if op.kind == "W"]
         result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1))
         return result.counters
+
+    def channel_word_before(self, index, addr):
+        """A word of DEAD or SKFLAG after the spectra that come before regops[index]."""
+        spectra = max(self.regops[index].ord, 0)
+        beats = []
+        for beat in self.beats:
+            if spectra == 0:
+                break
+            beats.append(beat)
+            spectra -= beat[1]
+        writes = [op for op in self.regops[:index] if op.kind == "W"]
+        result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), variant=self.variant)
+        flags = result.dead if addr < P.REG_SKFLAG_BASE else result.sk_flag
+        word = (addr & 0x1F) >> 2
+        return sum(1 << bit for bit in range(32) if 32 * word + bit < self.nchan and flags[32 * word + bit])
 
     def register_before(self, index, addr):
         """Contents of a register written only by the case, as the writes before regops[index] left it."""
@@ -468,7 +487,7 @@ class CaseBuilder:
 
     def nominal_end(self, count):
         """Cycle in which the spectrum numbered count was due to end, for a case without jumps."""
-        row = count - self.case.get("first_count", 1000)
+        row = (count - self.case.get("first_count", 1000)) & P.COUNT_MASK
         beats = -(-(HEADER_BYTES + self.nchan) // 8) if self.variant == "pkt" else self.nchan // 8
         return self.slot_starts[row] + beats - 1
 
