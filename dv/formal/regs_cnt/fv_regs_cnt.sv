@@ -66,7 +66,8 @@ module fv_regs_cnt_check #(
 
       always_ff @(posedge i_clk) begin
         if (started_r) begin
-          a_reset : assert property (rst_n_r || (count == '0));
+          a_reset : assert property (rst_n_r || event_r || (count == '0));
+          a_reset_increment : assert property (rst_n_r || !event_r || (count == '0));
           a_hold : assert property (!run_r || clear_r || event_r || (count == previous));
           a_increment :
           assert property (!run_r || clear_r || !event_r || (&previous) ||
@@ -133,8 +134,11 @@ module fv_regs_cnt_sva #(
 
   // verilog_format: off
   a_reset_sva :
-  assert property (@(posedge i_clk) !i_rst_n |=> i_count == '0)
+  assert property (@(posedge i_clk) !i_rst_n && !i_inc |=> i_count == '0)
   else $error("fv_regs_cnt: reset left a counter nonzero");
+  a_reset_increment_sva :
+  assert property (@(posedge i_clk) !i_rst_n && i_inc |=> i_count == '0)
+  else $error("fv_regs_cnt: an event in reset was counted");
   a_hold_sva :
   assert property (@(posedge i_clk) run && !i_inc |=> i_count == $past(i_count))
   else $error("fv_regs_cnt: a counter moved without an event");
