@@ -1049,10 +1049,21 @@ unit and follow one tracked entry where order matters.
        takes the number of a held packet, and every valid packet is taken or
        counted under exactly one drop cause
      - k-induction, depth 3
+   * - ``regs_cnt``
+     - ``igz_regs_cnt`` with 4-bit counters (one index unused) and with
+       32-bit counters, from any start state
+     - reset clears a counter, an event adds one below all ones and a
+       counter at all ones stays there, a clear leaves zero or, meeting an
+       event, one, and a read returns the value before that cycle's event
+     - PDR
 
 The window-4 job takes about six minutes. The environment of the window
 proofs and what they leave out are given in *Front end and normalization*,
 section *Verification*, and those of the buffer proof in *Dedispersion*.
+
+The counter job leaves out a read that meets ``CNT_CLEAR``, whose outcome the
+specification does not give, and the concurrent twins of its properties sit in
+its harness, where no make target simulates them.
 
 Line and branch coverage
 ------------------------

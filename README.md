@@ -95,7 +95,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n` |
 | `make lint VARIANT=...` | Verilator `-Wall` and slang on the full, layout and test builds |
 | `make elab VARIANT=...` | elaboration refusing latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4 |
+| `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4, counter saturation and clear |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes each) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
