@@ -1018,6 +1018,11 @@ Concurrent requests
      - the read returns the value before the increment
    * - ``CNT_CLEAR`` and an increment in one cycle
      - the counter reads 1 afterwards
+   * - counter read and ``CNT_CLEAR`` in one cycle
+     - the read returns the value before the clear
+   * - reset and an increment in one cycle
+     - the counter is 0 after reset, so an event in a reset cycle is not
+       counted (``CYCLES`` counts from the first cycle after reset)
    * - interrupt event and its W1C clear in one cycle
      - the bit stays set
    * - shadow plan write or APPLY while ``BUSY``

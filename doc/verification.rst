@@ -1061,9 +1061,10 @@ The window-4 job takes about six minutes. The environment of the window
 proofs and what they leave out are given in *Front end and normalization*,
 section *Verification*, and those of the buffer proof in *Dedispersion*.
 
-The counter job leaves out a read that meets ``CNT_CLEAR``, whose outcome the
-specification does not give, and the concurrent twins of its properties sit in
-its harness, where no make target simulates them.
+The concurrent twins of the counter job's properties sit in its harness. The
+unit row ``regs_cnt`` of the test list drives that harness with random
+events, resets, clears and reads for 40,000 cycles, so the twins also run in
+the simulator.
 
 Line and branch coverage
 ------------------------

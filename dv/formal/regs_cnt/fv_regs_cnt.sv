@@ -94,10 +94,9 @@ module fv_regs_cnt_check #(
   end
 
   // READ PROPERTY
-  // A read meeting a clear is left out, because the rule for it is not given.
   always_ff @(posedge i_clk) begin
     if (started_r) begin
-      a_read : assert property (!rst_n_r || !rd_en_r || clear_r || (rd_data == rd_count_r));
+      a_read : assert property (!rst_n_r || !rd_en_r || (rd_data == rd_count_r));
     end
   end
 
@@ -108,8 +107,8 @@ module fv_regs_cnt_check #(
 
   // verilog_format: off
   a_read_sva :
-  assert property (@(posedge i_clk) i_rst_n && i_rd_en && !i_clear |=> rd_data == $past(rd_count))
-  else $error("fv_regs_cnt: a read did not return the value before the increment");
+  assert property (@(posedge i_clk) i_rst_n && i_rd_en |=> rd_data == $past(rd_count))
+  else $error("fv_regs_cnt: a read did not return the value before the increment or clear");
   // verilog_format: on
 `endif
 
