@@ -13,6 +13,9 @@ rtl/igz_regs.sv
 rtl/igz_prx_parse.sv
 rtl/igz_prx_win.sv
 rtl/igz_prx.sv
+rtl/igz_norm_decim.sv
+rtl/igz_norm_stats.sv
+rtl/igz_norm_quant.sv
 rtl/igz_norm.sv
 rtl/igz_rfi_sk.sv
 rtl/igz_rfi.sv

@@ -11,6 +11,9 @@ rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
 rtl/igz_srx.sv
+rtl/igz_norm_decim.sv
+rtl/igz_norm_stats.sv
+rtl/igz_norm_quant.sv
 rtl/igz_norm.sv
 rtl/igz_rfi_sk.sv
 rtl/igz_rfi.sv

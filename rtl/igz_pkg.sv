@@ -143,6 +143,22 @@ package igz_pkg;
     time_t   t;        // decimated sample time, t[1:0] is the lane in its batch
   } samp_t;
 
+  // Fields of one norm sample, held in a tag slot while its channels are in flight
+  typedef struct packed {
+    count_t      count;
+    time_t       t;
+    logic        epoch;
+    logic        restart;
+    logic        fill;
+    logic        init;        // first non-fill sample after a restart
+    logic        warm;        // a variance exists, q is computed
+    logic [3:0]  shift;
+    logic [15:0] gain;
+    logic [15:0] floor;
+    logic        any_count;   // DEAD_SPECTRA is zero
+    logic [15:0] spectra_m1;  // DEAD_SPECTRA - 1
+  } norm_tag_t;
+
   // Tags of a batch of four samples, staged with it in dbuf
   typedef struct packed {
     time_t                        t;        // time of lane 0, a multiple of 4
