@@ -600,3 +600,13 @@ this. Each sample carries its plan fields and ``j`` in one of four tag slots,
 so the last channels of one sample and the first of the next can use
 different plans. Partial decimation sums circulate through a shift register
 in channel order instead of an addressed array.
+
+The normalizer is built from four modules:
+
+* ``igz_norm_decim`` holds the input register, the plan switch, the group
+  state and the partial sums, and writes each sample's tag.
+* ``igz_norm_stats`` holds the state RAM, updates the mean, variance and
+  under-floor count, and keeps the dead-channel flags.
+* ``igz_norm_quant`` forms ``q`` from ``d4`` and the stored variance.
+* ``igz_norm`` holds the tag slots, the channel and tag of every stage, the
+  output FIFO and the event register.
