@@ -105,7 +105,7 @@ def build_frame(powers, seq, nchan, link, impair=None):
     ether = Ether(dst=link.dst_mac, src=link.src_mac, type=impair.get("ethertype", ETHERTYPE_IPV4))
     frame = ether / IP(**ip_fields) / UDP(**udp_fields) / Raw(payload)
     if impair.get("bad_csum"):
-        correct = Ether(bytes(frame))[IP].chksum
+        correct = IP(bytes(frame[IP])).chksum  # IP parsed alone, as the EtherType may be another
         ip_fields["chksum"] = correct ^ 0x0100
         frame = ether / IP(**ip_fields) / UDP(**udp_fields) / Raw(payload)
     data = bytes(frame)
