@@ -136,17 +136,22 @@ class CaseBuilder:
                 current = plan
         return current
 
-    def write_plan(self, ordinal, plan, previous):
+    def write_plan(self, ordinal, plan, previous, spread=None):
+        """Shadow writes and APPLY at ordinal, or the shadow writes spread evenly over the ordinals given."""
+        shadow = []
         words = coef_words(self.coef_float(plan))
         old_words = None if previous is None else coef_words(self.coef_float(previous))
         for channel, word in enumerate(words):
             if old_words is None or old_words[channel] != word:
-                self.regops.append(RegOp(ordinal, "W", P.REG_COEF_BASE + 4 * channel, int(word)))
+                shadow.append((P.REG_COEF_BASE + 4 * channel, int(word)))
         new_regs = plan_registers(plan, self.nchan)
         old_regs = None if previous is None else dict(plan_registers(previous, self.nchan))
         for addr, data in new_regs:
             if old_regs is None or old_regs.get(addr) != data:
-                self.regops.append(RegOp(ordinal, "W", addr, data))
+                shadow.append((addr, data))
+        for index, (addr, data) in enumerate(shadow):
+            where = spread[index * len(spread) // len(shadow)] if spread else ordinal
+            self.regops.append(RegOp(where, "W", addr, data))
         self.regops.append(RegOp(ordinal, "W", P.REG_CTRL, P.CTRL_APPLY))
 
     # SKY
@@ -301,7 +306,9 @@ class CaseBuilder:
             self.write_plan(-1, self.plans[0][1], None)
         for index in range(1, len(self.plans)):
             after, plan = self.plans[index]
-            self.write_plan(self.ordinal_after_slot(after), plan, self.plans[index - 1][1])
+            slots = range(after - self.case["plans"][index - 1].get("spread", 0), after)
+            spread = [self.ordinal_after_slot(slot) for slot in slots]
+            self.write_plan(self.ordinal_after_slot(after), plan, self.plans[index - 1][1], spread)
         for item in self.case.get("writes", []):
             addr = P.__dict__["REG_" + item["reg"]] if isinstance(item["reg"], str) else item["reg"]
             self.regops.append(RegOp(self.ordinal_after_slot(item["after"]), "W", addr, item["data"]))
@@ -423,6 +430,7 @@ class CaseBuilder:
         )
         if self.variant == "pkt":
             self.check_slots()
+            self.check_deadlines()
         return self.result
 
     def check_slots(self):
@@ -439,6 +447,28 @@ class CaseBuilder:
         peak = self.result.front_end.slots.peak
         if peak > SLOT_MARGIN:
             self.warnings.append(f"{peak} of {SLOTS} slots in use at the peak, too near PKT_FULL")
+
+    def check_deadlines(self):
+        """A warning where a hold-timeout deadline comes nearer to a frame's last beat than the case allows.
+
+        The DUT decides a frame a fixed few cycles after its last beat, so the
+        order of the two is certain only with a margin between them.
+        """
+        margin = self.case.get("deadline_margin")
+        if not margin:
+            return
+        front_end = self.result.front_end
+        ends = [end for end, _ in front_end.arrivals]
+        deadlines = list(front_end.deadlines)
+        deadlines += [deadline for _, pending in front_end.arrivals for deadline in pending if deadline is not None]
+        ends.sort()
+        for deadline in sorted(set(deadlines)):
+            at = np.searchsorted(ends, deadline)
+            near = [ends[k] for k in (at - 1, at) if 0 <= k < len(ends)]
+            if near and min(abs(deadline - end) for end in near) < margin:
+                nearest = min(near, key=lambda end: abs(deadline - end))
+                self.warnings.append(f"deadline at cycle {deadline} is {abs(deadline - nearest)} cycles from a frame end")
+                return
 
     def trigger_lines(self):
         result = self.result

@@ -286,6 +286,8 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots = SlotUse(nchan)
         self.slot_limit = slot_limit
         self.search = None
+        self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
+        self.deadlines = []  # cycles of the deadlines reached, fill made or not
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -302,11 +304,14 @@ class PacketFrontEnd(StreamFrontEnd):
         self.search = search
         self.now = max(self.now, item.end)
         self.counters.add("PKT_FRAMES")
+        before = self.next_deadline()
         cause, seq, powers = check_frame(item, self.nchan, self.cfg)
         if cause is not None:
             self.counters.add(cause)
             return []
-        return self._sequence(item, seq, powers)
+        out = self._sequence(item, seq, powers)
+        self.arrivals.append((item.end, (before, self.next_deadline())))
+        return out
 
     def _slot_free(self, item):
         in_use = self.slots.in_use(item.claim, len(self.held))
@@ -441,6 +446,7 @@ class PacketFrontEnd(StreamFrontEnd):
         cycle = self.due + self.cfg.timeout
         if cycle < self.now:
             raise RuntimeError(f"hold-timeout deadline {cycle} passed unseen before cycle {self.now}")
+        self.deadlines.append(cycle)
         if self.run_next is not None:
             self.run_overdue = True
         if not self._may_fill(search):
