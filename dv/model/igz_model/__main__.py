@@ -30,6 +30,21 @@ def main(argv=None):
     args = parser.parse_args(argv)
     if args.command == "gen":
         status = 0
+        if args.random is not None and args.variant == "pkt":
+            from .randcase import packet_case_builder
+
+            builder, draws = packet_case_builder(args.random, args.seed)
+            case = builder.case
+            meta = builder.write(args.out)
+            print(f"{case['name']}: case seed {args.random}, run seed {args.seed}, noise seed {case['seed']}, draw {draws}")
+            print(
+                f"{case['name']}: {meta['spectra']} spectra, {meta['records']} records, "
+                f"{meta['triggers']} triggers, drain {meta['drain']} -> {args.out}"
+            )
+            for warning in builder.warnings:
+                print(f"{case['name']}: warning: {warning}")
+                status = 1
+            return status
         if args.random is not None:
             from .randcase import random_case
 

@@ -1,6 +1,7 @@
 import numpy as np
 
 from . import params as P
+from .packet import PAYLOAD_MAGIC, Link
 
 NCHAN = P.BUILDS["test"][0]
 NBEATS = NCHAN // 8
@@ -344,3 +345,394 @@ def stable_read(draw, slot):
         return {"after": slot, "kind": "R", "reg": P.REG_COEF_BASE + 4 * draw.int(0, NCHAN - 1), "data": "model"}
     name = draw.pick(STABLE_REGS)
     return {"after": slot, "kind": "R", "reg": name, "data": "model"}
+
+
+# PACKET CASES
+# A hold-timeout deadline must be this far from the last beat of any valid
+# frame, because the DUT decides a frame a fixed few cycles after that beat.
+DEADLINE_MARGIN = 100
+
+# Latest phase of an arrival after the slot start: an injected frame follows
+# its slot's frame by INJECT_GAP idle cycles, and padding adds a few beats.
+ARRIVAL_SPREAD = 90
+
+PACKET_ATTEMPTS = 20
+PACKET_STREAM = 0x504B54  # keeps the packet draws apart from the stream ones
+
+DROP_CAUSES = [
+    "mac_err",
+    "runt",
+    "long",
+    "ethertype",
+    "ip_header",
+    "fragment",
+    "checksum",
+    "protocol",
+    "destination",
+    "lengths",
+    "payload",
+]
+
+VALID_VARIATIONS = ["pad", "df", "seq_high", "beam", "tos", "ident", "ttl", "src_ip", "src_port", "udp_csum", "noise"]
+
+
+def frame_fault(draw, cause):
+    """Frame fields that make the frame fail under one drop cause."""
+    if cause == "mac_err":
+        return {"mac_err": True}
+    if cause == "runt":
+        return {"runt": draw.int(1, 57)}
+    if cause == "long":
+        return {"length": draw.int(1519, 1600)}
+    if cause == "ethertype":
+        return {"ethertype": draw.pick([0x86DD, 0x0806, 0x8100, 0x0801, draw.int(0, 0x07FF)])}
+    if cause == "ip_header":
+        if draw.chance(0.5):
+            return {"ip_options": draw.int(1, 3)}
+        return {"ip_version": draw.pick([0, 5, 6, 15])}
+    if cause == "fragment":
+        return {"mf": True} if draw.chance(0.5) else {"frag_offset": draw.int(1, 0x1FFF)}
+    if cause == "checksum":
+        return {"bad_csum": True}
+    if cause == "protocol":
+        return {"proto": draw.pick([1, 6, 16, 18, 255])}
+    if cause == "destination":
+        if draw.chance(0.5):
+            return {"dst_ip": Link.dst_ip ^ 1 << draw.int(0, 31)}
+        return {"dst_port": Link.dst_port ^ 1 << draw.int(0, 15)}
+    if cause == "lengths":
+        delta = draw.pick([-1, 1]) * draw.int(1, 16)
+        return draw.pick([{"ip_len_delta": delta}, {"udp_len_delta": delta}, {"cut": draw.int(1, 32)}])
+    if cause == "payload":
+        return draw.pick(
+            [{"magic": PAYLOAD_MAGIC ^ 1 << draw.int(0, 31)}, {"version": draw.pick([0, 2, 255])}, {"nchan": NCHAN * 2}]
+        )
+    raise ValueError(f"unknown drop cause {cause}")
+
+
+def bad_frame(draw):
+    """One drop cause, or two whose order the check decides."""
+    causes = draw.sample(DROP_CAUSES, 2 if draw.chance(0.3) else 1)
+    fault = {}
+    for cause in causes:
+        fault.update(frame_fault(draw, cause))
+    return fault
+
+
+def valid_variation(draw):
+    """A frame field that the checks ignore."""
+    kind = draw.pick(VALID_VARIATIONS)
+    values = {
+        "pad": lambda: draw.int(1, 64),
+        "df": lambda: True,
+        "seq_high": lambda: draw.int(1, 0xFFFF),
+        "beam": lambda: draw.int(1, 255),
+        "tos": lambda: draw.int(1, 255),
+        "ident": lambda: draw.int(0, 0xFFFF),
+        "ttl": lambda: draw.int(1, 255),
+        "src_ip": lambda: draw.int(0, (1 << 32) - 1),
+        "src_port": lambda: draw.int(0, 0xFFFF),
+        "udp_csum": lambda: draw.int(1, 0xFFFF),
+        "noise": lambda: True,
+    }
+    return {kind: values[kind]()}
+
+
+def injected_number(draw, gap_fill_max):
+    """Offset from the slot's own number of an injected valid frame, from far below to far above."""
+    return draw.pick(
+        [
+            -draw.int(9, 100000),  # stray below
+            -draw.int(0, 8),  # late or duplicate
+            draw.int(2, 7),  # early, then the real one is a duplicate
+            draw.int(8, 7 + gap_fill_max),  # slides the window
+            draw.int(8 + gap_fill_max, 1 << 40),  # stray above
+        ]
+    )
+
+
+def random_packet_case(seed, attempt=0):
+    draw = Draw([seed, PACKET_STREAM, attempt])
+    decim = draw.pick([1, 1, 1, 2, 2, 3, 4, 5, 6, 8])
+    plan = random_plan(draw, decim)
+    change = changed_fields(draw, plan)
+    second = dict(plan)
+    second.update(change)
+    decim_most = max(plan["decim"], second["decim"])
+
+    slots = min(1100, 450 + 80 * decim_most)
+    max_delay = draw.int(8, max(12, 96 // decim_most))
+    period = draw.int(350, 600)
+    axil_delay = draw.int(0, 3)
+
+    # Hold timeout with its deadline phase between the arrivals of the slot grid
+    watchdog = draw.chance(0.8)
+    periods_held = draw.pick([0, 0, 1, 1, 2, 3, 5, 9])
+    timeout = draw.int(ARRIVAL_SPREAD + DEADLINE_MARGIN, period - DEADLINE_MARGIN) + period * periods_held
+    gap_fill_max = draw.pick([2, 5, 8, 8])
+    fe = {
+        "gap_fill_max": gap_fill_max,
+        "resync_run": draw.int(1, 3),
+        "period": period if watchdog else 0,
+        "timeout": timeout,
+    }
+
+    # The shadow writes of the plan change are spread over the slots before
+    # it, so that only APPLY lands in the change slot and no input waits
+    change_at = draw.int(int(0.35 * slots), int(0.5 * slots))
+    spread = 12
+    reserved = [change_at - k for k in range(spread + 1)]
+
+    pulse_slots = []
+
+    # Faults keep their distance from each other, and 12 slots from a pulse
+    def clear_of(slot, distance):
+        near = min(distance, 12)
+        return all(abs(slot - other) >= distance for other in reserved) and all(
+            abs(slot - other) >= near for other in pulse_slots
+        )
+
+    def free_slot(low, high, distance):
+        for _ in range(200):
+            slot = draw.int(low, high)
+            if clear_of(slot, distance):
+                reserved.append(slot)
+                return slot
+        return None
+
+    packet = {"faults": [], "inject": []}
+    first_error = 70
+    reset_at = None
+    if draw.chance(0.4):
+        reset_at = draw.int(5, 25)
+        reserved.append(reset_at)
+        packet["reset"] = {
+            "at": reset_at,
+            "byte": 8 * draw.int(0, 11),
+            "idle": draw.int(0, 5),
+            "cycles": draw.int(1, 20),
+        }
+        first_error = reset_at + 45
+
+    # Only one renumbering is drawn, so at most one resynchronization blanks
+    # the search. It comes after the blanking of the plan change, so that
+    # pulses still fit before it.
+    errors = []
+    delays = [max_delay, second_delay(plan, second, max_delay)]
+    change_end = change_at + blank_slots(second, delays[1])
+    renumber_at = None
+    if draw.chance(0.6) and change_end + 40 < slots - 100:
+        renumber_at = free_slot(change_end + 40, slots - 100, 30)
+        if renumber_at is not None:
+            if draw.chance(0.5):
+                count = draw.pick([draw.int(8 + gap_fill_max, 1000), draw.int(1001, 1 << 40)])
+                errors.append({"at": renumber_at, "kind": "skip", "count": count})
+            else:
+                errors.append({"at": renumber_at, "kind": "restart", "count": draw.pick([0, draw.int(0, 1 << 47)])})
+
+    timing = {
+        "beat_idle": draw.pick([0, 0, 0, 1, 2]),
+        "jitter": draw.pick([0, 0, period // 64, period // 32]),
+    }
+    burst = None
+    if draw.chance(0.4):
+        slot = free_slot(first_error, slots - 100, 40)
+        if slot is not None:
+            burst = {"from": slot, "count": draw.int(3, 8), "period": draw.int(0, period // 2)}
+            timing["bursts"] = [burst]
+            reserved.extend(range(slot, slot + burst["count"] + 1))
+
+    # Pulses outside the blanking that follows the first plan, the change
+    # and a renumbering
+    start = 0 if reset_at is None else reset_at + 1
+    blanked = [(0, start + blank_slots(plan, delays[0]) + 20), (change_at, change_end)]
+    if renumber_at is not None:
+        current, delay = (plan, delays[0]) if renumber_at < change_at else (second, delays[1])
+        wait = timeout // period + fe["resync_run"] + 2
+        blanked.append((renumber_at, renumber_at + wait + blank_slots(current, delay)))
+    pulses = []
+    for _ in range(draw.int(3, 8)):
+        for _ in range(20):
+            slot = draw.int(60, slots - 60)
+            current, delay = (plan, delays[0]) if slot < change_at else (second, delays[1])
+            width = draw.pick([1, 1, 2, 2, 3, 4, 5, 6, 8, 10, 12, 16])
+            first = slot - (delay + width) * current["decim"]
+            last = slot + 8 * current["decim"]
+            if clear_of(slot, 12) and all(last < begin or first > end for begin, end in blanked):
+                pulse_slots.append(slot)
+                pulses.append(
+                    {
+                        "at": slot,
+                        "trial": draw.int(current["ndm"] // 3, current["ndm"] - 1),
+                        "width": width,
+                        "snr": draw.real(12.0, 45.0, 1),
+                    }
+                )
+                break
+
+    # Packet faults, each well away from the others and the plan change
+    outages = []
+    kinds = [
+        "loss",
+        "loss",
+        "adjacent_loss",
+        "swap",
+        "displace",
+        "displace_far",
+        "duplicate",
+        "inject_bad",
+        "own_bad",
+        "inject_number",
+        "skip",
+        "stray",
+    ]
+    displaced = 0
+    for _ in range(draw.int(4, 10)):
+        kind = draw.pick(kinds)
+        slot = free_slot(first_error, slots - 60, 30)
+        if slot is None:
+            continue
+        if kind == "loss":
+            outages.append({"at": slot, "length": 1})
+        elif kind == "adjacent_loss":
+            outages.append({"at": slot, "length": 2})
+        elif kind == "swap":
+            errors.append({"at": slot, "kind": "swap"})
+            displaced = max(displaced, 1)
+        elif kind in ("displace", "displace_far"):
+            by = draw.int(2, 7) if kind == "displace" else draw.int(8, 12)
+            errors.append({"at": slot, "kind": "displace", "by": by})
+            displaced = max(displaced, by)
+        elif kind == "duplicate":
+            errors.append({"at": slot, "kind": "duplicate"})
+        elif kind == "inject_bad":
+            packet["inject"].append({"after": slot, **bad_frame(draw)})
+        elif kind == "own_bad":
+            packet["faults"].append({"at": slot, **bad_frame(draw)})
+        elif kind == "inject_number":
+            packet["inject"].append({"after": slot, "seq_offset": injected_number(draw, gap_fill_max)})
+        elif kind == "skip":
+            errors.append({"at": slot, "kind": "skip", "count": draw.int(1, 7 + gap_fill_max)})
+        elif kind == "stray":
+            errors.append({"at": slot, "kind": "stray", "offset": draw.pick([-draw.int(9, 100000), draw.int(16, 1 << 40)])})
+
+    # Dropped frames between the others leave the numbering alone, so they
+    # need little room
+    for _ in range(draw.int(2, 8)):
+        slot = free_slot(first_error, slots - 60, 3)
+        if slot is not None:
+            packet["inject"].append({"after": slot, **bad_frame(draw)})
+
+    # Ignored fields varied on frames that are otherwise left alone
+    for _ in range(draw.int(0, 6)):
+        slot = free_slot(first_error, slots - 60, 3)
+        if slot is not None:
+            packet["faults"].append({"at": slot, **valid_variation(draw)})
+    packet["noise"] = draw.chance(0.3)
+
+    # Idle gaps of whole periods keep every arrival on the slot grid, and the
+    # few fills they cause stay below the fill limit
+    gaps = {}
+    for _ in range(draw.int(0, 4)):
+        slot = free_slot(first_error, slots - 40, 25)
+        if slot is None:
+            continue
+        if watchdog:
+            gaps[slot] = period * draw.int(1, 3) + draw.int(0, 10)
+        else:
+            gaps[slot] = draw.int(1, 20 * period)
+    timing["outages"] = outages
+    timing["gaps"] = [{"at": slot, "idle": idle} for slot, idle in sorted(gaps.items())]
+
+    rfi = {}
+    if draw.chance(0.4):
+        rfi["cw"] = {
+            "channels": draw.sample(list(range(NCHAN)), draw.int(1, 6)),
+            "amplitude": draw.real(1.0, 4.0, 2),
+            "period": draw.int(4, 32),
+            "duty": draw.real(0.2, 0.8, 2),
+        }
+    if draw.chance(0.4):
+        rfi["impulses"] = {"every": draw.int(60, 400), "amplitude": draw.real(2.0, 8.0, 2), "offset": draw.int(0, 59)}
+    dead = []
+    if draw.chance(0.3):
+        dead.append({"channel": draw.int(0, NCHAN - 1), "from": draw.int(50, slots - 50)})
+
+    # Reads of registers that only the case writes, in slots where the source
+    # idles long enough that no frame waits for them
+    accesses = []
+    in_burst = set() if burst is None else set(range(burst["from"], burst["from"] + burst["count"] + 1))
+    for _ in range(draw.int(4, 12)):
+        slot = draw.int(1, slots - 1)
+        if slot in reserved or slot in in_burst:
+            continue
+        for _ in range(draw.int(1, 4)):
+            accesses.append(stable_read(draw, slot))
+    if draw.chance(0.5):
+        slot = draw.int(1, slots - 1)
+        if slot not in in_burst:
+            accesses.append({"after": slot, "kind": "W", "reg": "IRQ_ENABLE", "data": draw.int(0, 0x7F)})
+
+    # Bench timing. Source gaps of the bench stay off, because arrivals that
+    # the model does not see would move against the deadlines.
+    approximate_end = LEAD_IN + slots * period + sum(gaps.values())
+    bench = {
+        "sink_ready": draw.pick([100, 80, 50, 30]),
+        "axil_delay": axil_delay,
+        "reset_at": draw.int(LEAD_IN + 20 * period, approximate_end // 2),
+        "reset_len": draw.int(1, 20),
+    }
+
+    # Bounds stretched by every hold-up the input has
+    events = len(outages) + len(errors) + len(packet["faults"]) + len(packet["inject"])
+    slack = sum(gaps.values()) + events * (period + timeout) + 2 * timeout + 16 * timing["jitter"] + 4 * period
+    slack += displaced * period
+    if burst is not None:
+        slack += 24 * period
+
+    return {
+        "name": f"pkt_random_{seed}",
+        "description": "Constrained-random plans, packet faults, register reads and resets",
+        "variant": "pkt",
+        "build": "test",
+        "seed": seed,
+        "slots": slots,
+        "period": period,
+        "lead_in": LEAD_IN,
+        "band": {"f_lo": 1200.0, "f_hi": 1500.0, "max_delay": max_delay},
+        "plan": plan,
+        "plans": [{"after": change_at, "plan": change, "spread": spread}],
+        "fe": fe,
+        "errors": errors,
+        "timing": timing,
+        "packet": packet,
+        "pulses": pulses,
+        "rfi": rfi,
+        "dead": dead,
+        "accesses": accesses,
+        "trigger_slack": slack,
+        "deadline_margin": DEADLINE_MARGIN if watchdog else 0,
+        "bench": bench,
+    }
+
+
+def packet_case_builder(seed, run_seed):
+    """Model run of the first packet case drawn from seed that keeps its margins.
+
+    A draw is retried when the model puts a deadline too near an arrival,
+    comes near PKT_FULL or sees a trigger miss its bound. Returns the builder,
+    whose warnings are those of the last draw, and the draws made.
+    """
+    import copy
+
+    from .gen import CaseBuilder, mix_seed
+
+    for attempt in range(PACKET_ATTEMPTS):
+        case = random_packet_case(seed, attempt)
+        case["seed"] = mix_seed(case["seed"], run_seed)
+        builder = CaseBuilder(copy.deepcopy(case), "pkt")
+        builder.run()
+        if not builder.warnings:
+            break
+        print(f"{case['name']}: draw {attempt} rejected: {builder.warnings[0]}")
+    return builder, attempt + 1
