@@ -18,6 +18,10 @@ RANDOM_TEST = "top_random"
 VARIANTS = ("stream", "pkt")
 
 
+def random_name(variant):
+    return RANDOM_TEST if variant == "stream" else "top_pkt_random"
+
+
 def read_table(path):
     rows = []
     for line in path.read_text().splitlines():
@@ -174,7 +178,7 @@ def main():
     if args.test:
         tests = [row for row in listed if row[0] == args.test]
         if not tests and args.test == RANDOM_TEST:
-            tests = [[RANDOM_TEST, "top", "stream", f"random:{args.seed}"]]
+            tests = [[random_name(variant), "top", variant, f"random:{args.seed}"] for variant in variants]
         if not tests:
             print(f"no test named {args.test}")
             print("0 passed, 1 failed")
