@@ -452,22 +452,24 @@ class CaseBuilder:
         """A warning where a hold-timeout deadline comes nearer to a frame's last beat than the case allows.
 
         The DUT decides a frame a fixed few cycles after its last beat, so the
-        order of the two is certain only with a margin between them.
+        order of the two is certain only with a margin between them. Checked
+        are the deadline pending at each valid frame and the one it leaves,
+        and every deadline reached against the frames on either side.
         """
         margin = self.case.get("deadline_margin")
         if not margin:
             return
         front_end = self.result.front_end
-        ends = [end for end, _ in front_end.arrivals]
-        deadlines = list(front_end.deadlines)
-        deadlines += [deadline for _, pending in front_end.arrivals for deadline in pending if deadline is not None]
-        ends.sort()
-        for deadline in sorted(set(deadlines)):
+        ends = sorted(end for end, _ in front_end.arrivals)
+        near = []
+        for end, pending in front_end.arrivals:
+            near += [(deadline, end) for deadline in pending if deadline is not None]
+        for deadline in front_end.deadlines:
             at = np.searchsorted(ends, deadline)
-            near = [ends[k] for k in (at - 1, at) if 0 <= k < len(ends)]
-            if near and min(abs(deadline - end) for end in near) < margin:
-                nearest = min(near, key=lambda end: abs(deadline - end))
-                self.warnings.append(f"deadline at cycle {deadline} is {abs(deadline - nearest)} cycles from a frame end")
+            near += [(deadline, ends[k]) for k in (at - 1, at) if 0 <= k < len(ends)]
+        for deadline, end in near:
+            if abs(deadline - end) < margin:
+                self.warnings.append(f"deadline at cycle {deadline} is {abs(deadline - end)} cycles from a frame end")
                 return
 
     def trigger_lines(self):

@@ -465,10 +465,15 @@ def random_packet_case(seed, attempt=0):
     period = draw.int(350, 600)
     axil_delay = draw.int(0, 3)
 
-    # Hold timeout with its deadline phase between the arrivals of the slot grid
+    # Hold timeout with its deadline phase between the arrivals of the slot
+    # grid, which the jitter of a few periods may move
     watchdog = draw.chance(0.8)
+    jitter = draw.pick([0, 0, period // 64, period // 32])
+    if ARRIVAL_SPREAD + 2 * DEADLINE_MARGIN + 6 * jitter > period:
+        jitter = 0
     periods_held = draw.pick([0, 0, 1, 1, 2, 3, 5, 9])
-    timeout = draw.int(ARRIVAL_SPREAD + DEADLINE_MARGIN, period - DEADLINE_MARGIN) + period * periods_held
+    phase = draw.int(ARRIVAL_SPREAD + DEADLINE_MARGIN + 3 * jitter, period - DEADLINE_MARGIN - 3 * jitter)
+    timeout = phase + period * periods_held
     gap_fill_max = draw.pick([2, 5, 8, 8])
     fe = {
         "gap_fill_max": gap_fill_max,
@@ -532,7 +537,7 @@ def random_packet_case(seed, attempt=0):
 
     timing = {
         "beat_idle": draw.pick([0, 0, 0, 1, 2]),
-        "jitter": draw.pick([0, 0, period // 64, period // 32]),
+        "jitter": jitter,
     }
     burst = None
     if draw.chance(0.4):
