@@ -1,3 +1,5 @@
+from types import SimpleNamespace
+
 import numpy as np
 import pytest
 
@@ -205,3 +207,19 @@ def test_front_end_records_arrivals_and_deadlines():
     receive(1, 12, 1900)
     assert fe.deadlines == [1550]
     assert fe.arrivals == [(1000, (None, 1550)), (1900, (1950, 2450))]
+
+
+def margin_warnings(arrivals, deadlines):
+    front_end = SimpleNamespace(arrivals=arrivals, deadlines=deadlines)
+    builder = SimpleNamespace(case={"deadline_margin": 100}, warnings=[], result=SimpleNamespace(front_end=front_end))
+    CaseBuilder.check_deadlines(builder)
+    return builder.warnings
+
+
+def test_deadline_margin_counts_only_deadlines_a_frame_can_meet():
+    # 1550 is replaced by the arrival at 1400 before it is reached
+    assert margin_warnings([(1000, (None, 1550)), (1400, (1550, 1950)), (1560, (1950, 1950))], []) == []
+    assert margin_warnings([(1000, (None, 1550)), (1500, (1550, 1950))], []) != []
+    assert margin_warnings([(1000, (None, 1550)), (1600, (1950, 2000))], [1550]) != []
+    assert margin_warnings([(1000, (None, 1550)), (1700, (1950, 2000))], [1550]) == []
+    assert margin_warnings([(1000, (None, 1050))], []) != []
