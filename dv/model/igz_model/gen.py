@@ -472,6 +472,12 @@ class CaseBuilder:
                 self.warnings.append(f"deadline at cycle {deadline} is {abs(deadline - end)} cycles from a frame end")
                 return
 
+        # The clusterer of the DUT lags the model's by up to a sweep, so the
+        # model cannot tell how long an unfired cluster keeps the watchdog going
+        early = [cycle for cycle in front_end.cluster_decisions if cycle < self.ends[-1]]
+        if early:
+            self.warnings.append(f"the watchdog reaches its fill limit at cycle {early[0]}, before the last frame")
+
     def trigger_lines(self):
         result = self.result
         ends = self.ends

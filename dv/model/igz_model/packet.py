@@ -288,6 +288,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.search = None
         self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
         self.deadlines = []  # cycles of the deadlines reached, fill made or not
+        self.cluster_decisions = []  # deadlines at which only an unfired cluster allows a fill
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -449,6 +450,9 @@ class PacketFrontEnd(StreamFrontEnd):
         self.deadlines.append(cycle)
         if self.run_next is not None:
             self.run_overdue = True
+        plan = search.active_plan() if search is not None else None
+        if plan is not None and self.watchdog_fills >= max(self.cfg.gap_fill_max, plan.decim * (plan.clus_w + 8)):
+            self.cluster_decisions.append(cycle)
         if not self._may_fill(search):
             self.watchdog_stopped = True
             return None

@@ -635,17 +635,15 @@ def random_packet_case(seed, attempt=0):
             packet["faults"].append({"at": slot, **valid_variation(draw)})
     packet["noise"] = draw.chance(0.3)
 
-    # Idle gaps of whole periods keep every arrival on the slot grid, and the
-    # few fills they cause stay below the fill limit
+    # With the hold timeout on, an idle gap ends before the deadline. A longer
+    # pause leaves the deadlines running ahead of the source, so every later
+    # packet would be late until the watchdog reaches its fill limit.
     gaps = {}
+    longest = timeout - DEADLINE_MARGIN - 3 * jitter if watchdog else 20 * period
     for _ in range(draw.int(0, 4)):
         slot = free_slot(first_error, slots - 40, 25)
-        if slot is None:
-            continue
-        if watchdog:
-            gaps[slot] = period * draw.int(1, 3) + draw.int(0, 10)
-        else:
-            gaps[slot] = draw.int(1, 20 * period)
+        if slot is not None and longest >= 1:
+            gaps[slot] = draw.int(1, longest)
     timing["outages"] = outages
     timing["gaps"] = [{"at": slot, "idle": idle} for slot, idle in sorted(gaps.items())]
 

@@ -134,7 +134,7 @@ def test_packet_case_keeps_its_constraints(seed):
         assert ARRIVAL_SPREAD + DEADLINE_MARGIN <= phase <= period - DEADLINE_MARGIN
         assert case["deadline_margin"] == DEADLINE_MARGIN
         for gap in case["timing"]["gaps"]:
-            assert gap["idle"] % period <= 10
+            assert gap["idle"] <= fe["timeout"] - DEADLINE_MARGIN
 
     # One renumbering at most, after the blanking of the change
     renumbers = [e for e in case["errors"] if e["kind"] == "restart" or (e["kind"] == "skip" and e["count"] > 7 + fe["gap_fill_max"])]
@@ -209,9 +209,11 @@ def test_front_end_records_arrivals_and_deadlines():
     assert fe.arrivals == [(1000, (None, 1550)), (1900, (1950, 2450))]
 
 
-def margin_warnings(arrivals, deadlines):
-    front_end = SimpleNamespace(arrivals=arrivals, deadlines=deadlines)
-    builder = SimpleNamespace(case={"deadline_margin": 100}, warnings=[], result=SimpleNamespace(front_end=front_end))
+def margin_warnings(arrivals, deadlines, cluster_decisions=()):
+    front_end = SimpleNamespace(arrivals=arrivals, deadlines=deadlines, cluster_decisions=list(cluster_decisions))
+    result = SimpleNamespace(front_end=front_end)
+    ends = [end for end, _ in arrivals]
+    builder = SimpleNamespace(case={"deadline_margin": 100}, warnings=[], result=result, ends=ends)
     CaseBuilder.check_deadlines(builder)
     return builder.warnings
 
@@ -223,3 +225,9 @@ def test_deadline_margin_counts_only_deadlines_a_frame_can_meet():
     assert margin_warnings([(1000, (None, 1550)), (1600, (1950, 2000))], [1550]) != []
     assert margin_warnings([(1000, (None, 1550)), (1700, (1950, 2000))], [1550]) == []
     assert margin_warnings([(1000, (None, 1050))], []) != []
+
+
+def test_fill_limit_reached_before_the_last_frame_is_refused():
+    arrivals = [(1000, (None, 1550)), (9000, (9550, 9550))]
+    assert margin_warnings(arrivals, [1550], [4000]) != []
+    assert margin_warnings(arrivals, [1550], [9900]) == []
