@@ -92,7 +92,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 |---|---|
 | `make test VARIANT=stream` | unit and top-level tests of the stream top and the target measurements; `VARIANT=pkt` for the packet top, `VARIANT=stream,pkt` for both |
 | `make test TEST=name SEED=n` | one test with seed `n` for the bench's timing, the simulator and the case noise |
-| `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n` |
+| `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n`, of the packet top with `VARIANT=pkt` |
 | `make lint VARIANT=...` | Verilator `-Wall` and slang on the full, layout and test builds |
 | `make elab VARIANT=...` | elaboration refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4 |
