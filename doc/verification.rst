@@ -132,7 +132,9 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
    * - ``plans``
      - mid-stream plans: ``after`` (slot) and the changed fields. The
        generator rewrites the changed COEF words (they depend on ``DECIM``)
-       and registers, then writes ``APPLY``.
+       and registers, then writes ``APPLY``. With ``spread`` (slots) the
+       rewrites are spread evenly over that many slots before ``after``, and
+       only ``APPLY`` is left in slot ``after``.
    * - ``fe``
      - ``gap_fill_max``, ``resync_run``, ``period`` (``FE_PERIOD``, the slot
        period by default, 0 turns the watchdog off) and ``timeout``
@@ -327,6 +329,10 @@ These keys come on top of those of the stream cases.
    * - ``counter_ranges``
      - counter name and ``[low, high]``, for a counter that the
        specification bounds but does not fix
+   * - ``deadline_margin``
+     - cycles that every hold-timeout deadline of the model, whether it
+       makes a fill or not, must keep from the last beat of every valid frame
+       (off by default)
 
 .. list-table:: Frame faults
    :header-rows: 1
@@ -683,7 +689,8 @@ it to the generator, which keeps it in the bundle as ``case.json``. The rows
 ``make test TEST=top_random SEED=n`` draws from ``n`` and runs with run seed
 ``n``. A seed that fails stays in the list as a known issue until it is fixed.
 These cases run in the stream variant only, because they draw short and long
-spectra, which have no packet form.
+spectra, which have no packet form. The packet variant draws cases of its own
+(see *Packet random cases*).
 
 .. list-table::
    :header-rows: 1
@@ -724,6 +731,73 @@ gap, so the watchdog makes no fill in it. The plan change gets a gap of its
 own because its writes may take longer than one period. ``trigger_slack``
 adds the gaps, the outages and two timeouts to every trigger bound, because
 the latency requirement assumes input at the nominal rate.
+
+Packet random cases
+~~~~~~~~~~~~~~~~~~~
+
+``igz_model.randcase`` also draws cases for the packet variant. Their plans,
+sky, register reads and testbench settings are drawn as in the stream cases,
+and they have as many slots, so a case simulates about as many cycles. The
+rows ``top_pkt_random_s1`` to ``top_pkt_random_s4`` draw from seeds 1 to 4,
+and ``make test VARIANT=pkt TEST=top_random SEED=n`` draws from ``n`` and runs
+it as test ``top_pkt_random``. Each case has four to ten of the faults below,
+30 slots or more apart:
+
+* a single loss, two adjacent losses, a swap, a displacement of 2 to 7
+  (within the window) or of 8 to 12 (beyond it), or a duplicate;
+* an injected frame that is dropped under one or two drop causes, or a valid
+  one whose number lies far below, just below, just above, one slide above or
+  far above the slot's own;
+* the slot's own frame dropped under one or two causes, which the window sees
+  as a loss;
+* a counter skip that the window or a slide absorbs, or a single stray far
+  above or below.
+
+Two to eight more dropped frames are injected between the other frames. The
+drop causes are a MAC error, a runt, a frame over 1,518 bytes, the EtherType,
+the IPv4 version or options, a fragment, the header checksum, the protocol,
+the destination address or port, the IPv4 or UDP length or a cut frame, and
+the payload header. A case may also have one large jump or source restart
+after the blanking of the plan change, idle gaps (shorter than the hold
+timeout when it is on), a burst of 3 to 8 frames, a reset within the first 25
+slots that may cut a frame on any beat boundary, ignored fields varied on a
+few frames, and random ``tkeep`` and ``tuser`` on the beats before the last.
+The hold timeout is on in four cases out of five. ``FE_TIMEOUT`` is then 0 to
+9 whole periods plus a phase that falls between the arrivals of the slot grid,
+so short timeouts turn reordering into loss and long ones leave it to the
+window.
+
+Two rules keep the model's data order and the RTL's cycle order in step. The
+plan change writes its registers over the 12 slots before the change and
+leaves only ``APPLY`` in the change slot, so no frame waits for register
+traffic. Every hold-timeout deadline of the model, with or without a fill,
+must lie at least 100 cycles from the last beat of every valid frame. A draw
+that breaks this rule is replaced by a new draw from the same seed, up to 20
+times, and the log names the draw that was kept. So is a draw that comes
+within four slots of ``PKT_FULL``, has a trigger miss its bound, or in which
+the watchdog reaches its fill limit before the last frame, because only an
+unfired cluster then decides whether it goes on (see *Reference model*). The
+source gaps of the testbench are left off, because arrivals that the model
+does not see would move against the deadlines. No counter is read in mid-case.
+The records, the trigger count and bounds, the register reads under traffic
+and the final counters are checked, and the testbench reset in mid-case
+replays the whole case as in the stream cases.
+
+These rules leave out a pause of the source longer than the hold timeout, and
+the redraws thin out slides caused by an early packet. After either, the
+deadlines run one period or more ahead of the source, and every later packet
+is dropped as late and replaced by a fill until the watchdog reaches its fill
+limit. This follows the interface's hold-timeout rule, and it is listed as a
+weakness in ``dv/tests/known_issues.txt``.
+
+We ran seeds 1 to 300 once, each as ``make test VARIANT=pkt TEST=top_random
+SEED=n`` runs it, and all 300 passed. The first draw was kept for 263 seeds,
+the second for 33 and the third for 4. Every drop cause, a resynchronization,
+a hold-timeout fill and a slide occurred in 98 cases or more. No record was
+expected in 107 cases, so records were compared in the other 193. An
+earlier version of the generator failed seed 33 with two extra timeout fills,
+in a case whose watchdog reached its fill limit mid-case. That was a fault of
+the generator and led to the last redraw rule above.
 
 Top-level tests of the packet variant
 -------------------------------------
@@ -829,6 +903,10 @@ packet front end it checks frames built with scapy against every drop cause,
 the reorder window and its slide, the hold-timeout deadlines (an arrival as
 ``E``, a held packet, a swapped pair, a source 1% off the period, the stop at
 the fill limit) and resynchronization runs that wait for ``E`` to be overdue.
+For the packet random cases it checks that every drawn fault is dropped under
+its own cause and a pair under the first cause in check order, that the
+ignored fields leave a frame valid, the constraints of 40 drawn cases, the
+spread plan writes and the record of deadlines and arrivals.
 
 Invariants
 ----------
