@@ -105,7 +105,7 @@ def build_frame(powers, seq, nchan, link, impair=None):
     ether = Ether(dst=link.dst_mac, src=link.src_mac, type=impair.get("ethertype", ETHERTYPE_IPV4))
     frame = ether / IP(**ip_fields) / UDP(**udp_fields) / Raw(payload)
     if impair.get("bad_csum"):
-        correct = Ether(bytes(frame))[IP].chksum
+        correct = IP(bytes(frame[IP])).chksum  # IP parsed alone, as the EtherType may be another
         ip_fields["chksum"] = correct ^ 0x0100
         frame = ether / IP(**ip_fields) / UDP(**udp_fields) / Raw(payload)
     data = bytes(frame)
@@ -291,6 +291,9 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots = SlotUse(nchan)
         self.slot_limit = slot_limit
         self.search = None
+        self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
+        self.deadlines = []  # cycles of the deadlines reached, fill made or not
+        self.cluster_decisions = []  # deadlines at which only an unfired cluster allows a fill
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -307,11 +310,14 @@ class PacketFrontEnd(StreamFrontEnd):
         self.search = search
         self.now = max(self.now, item.end)
         self.counters.add("PKT_FRAMES")
+        before = self.next_deadline()
         cause, seq, powers = check_frame(item, self.nchan, self.cfg)
         if cause is not None:
             self.counters.add(cause)
             return []
-        return self._sequence(item, seq, powers)
+        out = self._sequence(item, seq, powers)
+        self.arrivals.append((item.end, (before, self.next_deadline())))
+        return out
 
     def _slot_free(self, item):
         in_use = self.slots.in_use(item.claim, len(self.held))
@@ -446,8 +452,12 @@ class PacketFrontEnd(StreamFrontEnd):
         cycle = self.due + self.cfg.timeout
         if cycle < self.now:
             raise RuntimeError(f"hold-timeout deadline {cycle} passed unseen before cycle {self.now}")
+        self.deadlines.append(cycle)
         if self.run_next is not None:
             self.run_overdue = True
+        plan = search.active_plan() if search is not None else None
+        if plan is not None and self.watchdog_fills >= max(self.cfg.gap_fill_max, plan.decim * (plan.clus_w + 8)):
+            self.cluster_decisions.append(cycle)
         if not self._may_fill(search):
             self.watchdog_stopped = True
             return None
