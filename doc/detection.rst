@@ -9,6 +9,17 @@ threshold, picks the best width and sends hits to the clusterer.
 Both take one beat per trial DM, at most one every 16 cycles, and neither
 can stall.
 
+``igz_snr`` itself takes the beats, issues the five widths of each DM to
+four lanes (``igz_snr_lane``) and sums the width-1 values of each group. Its
+submodules do the rest:
+
+- ``igz_snr_plan`` keeps the plan fields and decides restarts and blanking at
+  each sweep start.
+- ``igz_snr_stats`` keeps the group ages and the stats RAM, schedules the
+  reads and write-backs, and runs the group update (``igz_snr_upd``) and the
+  five scalers that form threshold and reciprocal (``igz_snr_scale``).
+- ``igz_snr_out`` sends the batch events and hits in order.
+
 All arithmetic below is in integers. ``a >> n`` on a signed value is an
 arithmetic shift (rounds toward minus infinity), ``min`` and ``max`` are
 plain integer minimum and maximum, and ``|a|`` is the magnitude. Values

@@ -22,6 +22,8 @@ rtl/igz_snr_lane.sv
 rtl/igz_snr_scale.sv
 rtl/igz_snr_upd.sv
 rtl/igz_snr_out.sv
+rtl/igz_snr_plan.sv
+rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv

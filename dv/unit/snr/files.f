@@ -5,6 +5,8 @@ rtl/igz_snr_scale.sv
 rtl/igz_snr_upd.sv
 rtl/igz_snr_lane.sv
 rtl/igz_snr_out.sv
+rtl/igz_snr_plan.sv
+rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 dv/unit/snr/snr_ref_pkg.sv
 dv/unit/snr/tb_snr.sv

@@ -135,14 +135,14 @@ module tb_snr;
   int stats_checked = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_snr.u_stats_ram.i_en && u_snr.u_stats_ram.i_we) begin
+    if (rst_n && u_snr.u_stats.u_stats_ram.i_en && u_snr.u_stats.u_stats_ram.i_we) begin
       int             w;
       int             g;
       logic   [107:0] row;
       entry_t         e;
-      w   = int'(u_snr.u_stats_ram.i_addr) >> GROUP_BITS;
-      g   = int'(u_snr.u_stats_ram.i_addr) & ((1 << GROUP_BITS) - 1);
-      row = u_snr.u_stats_ram.i_wdata;
+      w   = int'(u_snr.u_stats.u_stats_ram.i_addr) >> GROUP_BITS;
+      g   = int'(u_snr.u_stats.u_stats_ram.i_addr) & ((1 << GROUP_BITS) - 1);
+      row = u_snr.u_stats.u_stats_ram.i_wdata;
       e   = model.entry[w][g];
       if (e.known) begin
         stats_checked++;
@@ -374,12 +374,12 @@ module tb_snr;
   // Every group of the first sweep of a plan has had exactly one update
   task automatic check_plan_restart();
     for (int g = 0; g < ndm / 16; g++) begin
-      if (u_snr.group_age_r[g] != 1 || u_snr.group_run_r[g] != 0) begin
+      if (u_snr.u_stats.group_age_r[g] != 1 || u_snr.u_stats.group_run_r[g] != 0) begin
         fail($sformatf(
              "group %0d after a plan switch: age %0d run %0d, expected 1 0",
              g,
-             u_snr.group_age_r[g],
-             u_snr.group_run_r[g]
+             u_snr.u_stats.group_age_r[g],
+             u_snr.u_stats.group_run_r[g]
              ));
       end
     end
@@ -388,8 +388,8 @@ module tb_snr;
 
   task automatic check_group_state();
     for (int g = 0; g < ndm / 16; g++) begin
-      int age_rtl = int'(u_snr.group_age_r[g]);
-      int run_rtl = int'(u_snr.group_run_r[g]);
+      int age_rtl = int'(u_snr.u_stats.group_age_r[g]);
+      int run_rtl = int'(u_snr.u_stats.group_run_r[g]);
       if (age_rtl != model.age[g] || run_rtl != model.run[g]) begin
         fail($sformatf(
              "group %0d: age %0d run %0d, expected %0d %0d",
