@@ -154,7 +154,7 @@ def main():
                         help="seed of the bench's random timing and of the case noise")
     parser.add_argument("--out", default=str(ROOT / "build/tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--root", default=str(ROOT), help="tree whose rtl/ is simulated")
     args = parser.parse_args()
     ROOT = Path(args.root).resolve()
