@@ -11,6 +11,7 @@ rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
 rtl/igz_prx_parse.sv
+rtl/igz_fill_limit.sv
 rtl/igz_prx_win.sv
 rtl/igz_prx.sv
 rtl/igz_norm.sv

@@ -10,6 +10,7 @@ rtl/igz_regs_cnt.sv
 rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
+rtl/igz_fill_limit.sv
 rtl/igz_srx.sv
 rtl/igz_norm.sv
 rtl/igz_rfi_sk.sv

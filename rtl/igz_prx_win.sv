@@ -58,8 +58,6 @@ module igz_prx_win
   localparam int unsigned RUN_LEN_W = 5;
   localparam int unsigned TIMER_W = 25;
   localparam int unsigned FILLS_W = 16;  // fills queued, the hold timeout waits at 2^15
-  localparam int unsigned WD_RUN_W = 13;  // timeout fills since the last packet sent as data
-  localparam int unsigned LIMIT_W = 13;
   localparam int unsigned PF_DEPTH = 4;  // prefetched payload words
   localparam int unsigned PF_W = $clog2(PF_DEPTH);
   localparam int unsigned PKT_SPACING = (GAP_LIMIT + 1 > WINDOW) ? GAP_LIMIT + 1 : WINDOW;
@@ -122,7 +120,6 @@ module igz_prx_win
   logic period_less_zero_r;
   logic period_on_r;  // FE_PERIOD nonzero, in step with the sums above
   logic period_on_late_r;
-  logic [LIMIT_W-1:0] limit_r;
   logic wd_cfg_on_r;
   logic wd_on_r;
 
@@ -196,8 +193,6 @@ module igz_prx_win
   logic timer_zero_nxt;
   logic [STEP_W-1:0] owed_r;
   logic [STEP_W-1:0] owed_nxt;
-  logic [WD_RUN_W-1:0] wd_run_r;
-  logic [WD_RUN_W-1:0] wd_run_nxt;
 
   // Release queue
   slot_t q_slot_r[SLOTS];
@@ -336,8 +331,6 @@ module igz_prx_win
 
   assign pending_empty = (r_idx_r == e_idx_r);
   assign expired = e_valid_r && wd_cfg_on_r && wd_on_r && timer_zero_r && (owed_r == '0);
-  assign wd_may_fill = (wd_run_r < WD_RUN_W'(gap_max_r)) || i_trig_pending ||
-      (i_plan_active && (wd_run_r < limit_r));
 
   // A fill waits while a packet is on its way to a decision and while the
   // last decision is still being released, so one decision is made per cycle
@@ -427,6 +420,19 @@ module igz_prx_win
   assign drain_timeout = line_timeout_r[r_idx_r];
   assign drain_slot = line_slot_r[r_idx_r];
 
+  // Fill limit, with wd_run cleared by every packet that enters the release queue
+  igz_fill_limit u_fill_limit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_plan        (i_plan),
+      .i_plan_active (i_plan_active),
+      .i_trig_pending(i_trig_pending),
+      .i_gap_max     (gap_max_r),
+      .i_clear       (drain && drain_held),
+      .i_fill        (fire),
+      .o_may_fill    (wd_may_fill)
+  );
+
   always_comb begin
     e_valid_nxt = e_valid_r;
     e_nxt = e_now;
@@ -438,15 +444,11 @@ module igz_prx_win
     run_next_nxt = run_next_r;
     run_len_nxt = run_len_r;
     run_fill_nxt = run_fill_r;
-    wd_run_nxt = wd_run_r;
 
     // Drain one number into the release queue
     if (drain) begin
       line_held_nxt[r_idx_r] = 1'b0;
       line_timeout_nxt[r_idx_r] = 1'b0;
-      if (drain_held) begin
-        wd_run_nxt = '0;
-      end
     end
 
     if (take) begin
@@ -471,9 +473,6 @@ module igz_prx_win
 
     if (fire) begin
       line_timeout_nxt[e_idx_r] = 1'b1;
-      if (wd_run_r != '1) begin
-        wd_run_nxt = wd_run_r + 1'b1;
-      end
     end
 
     // A packet dropped for want of a slot changes nothing else
@@ -705,7 +704,6 @@ module igz_prx_win
       e_moved_r <= 1'b1;
       e_carry_r <= 1'b0;
       out_stale_r <= 1'b1;
-      wd_run_r <= '0;
       q_wr_r <= '0;
       q_rd_r <= '0;
       tail_fills_r <= '0;
@@ -753,7 +751,6 @@ module igz_prx_win
       e_moved_r <= restart || (advance && (step != '0));
       e_carry_r <= e_carry_nxt;
       out_stale_r <= start;
-      wd_run_r <= wd_run_nxt;
       if (drain && drain_held) begin
         q_wr_r <= q_wr_r + 1'b1;
       end
@@ -812,7 +809,6 @@ module igz_prx_win
     top_zero_r <= (top_sum_r == '0);
     top_less_r <= top_sum_r - 1'b1;
     top_less_zero_r <= (top_sum_r == TIMER_W'(1));
-    limit_r <= LIMIT_W'(i_plan.decim * (LIMIT_W'(i_plan.clus_w) + LIMIT_W'(DELAY_MARGIN)));
     free_slot_r <= offer_slot;
     if (i_claim) begin
       claim_slot_r <= free_slot_r;

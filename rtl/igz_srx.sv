@@ -36,8 +36,6 @@ module igz_srx
   localparam int unsigned RUN_LEN_W = 5;
   localparam int unsigned TIMER_W = 25;
   localparam int unsigned OWED_W = 16;  // watchdog fills queued, kept below 2^15
-  localparam int unsigned WD_RUN_W = 13;  // watchdog fills since the last accepted spectrum
-  localparam int unsigned LIMIT_W = 13;
 
   typedef logic [63:0] beat_t;
 
@@ -73,11 +71,8 @@ module igz_srx
   // Watchdog
   logic [TIMER_W-1:0] timer_r;
   logic [TIMER_W-1:0] timer_nxt;
-  logic [WD_RUN_W-1:0] wd_run_r;
-  logic [WD_RUN_W-1:0] wd_run_nxt;
   logic [OWED_W-1:0] owed_r;
   logic [OWED_W-1:0] owed_nxt;
-  logic [LIMIT_W-1:0] limit_r;
 
   // Settings, registered so that they stay off the decision paths
   logic [GAP_W-1:0] gap_max_r;
@@ -212,12 +207,22 @@ module igz_srx
 
   assign wd_enabled = wd_enabled_cfg_r;
   assign wd_on = wd_enabled && wd_enabled_r && n_valid_r;
-  assign wd_may_fill = (wd_run_r < WD_RUN_W'(gap_max)) || i_trig_pending ||
-      (i_plan_active && (wd_run_r < limit_r));
   // The watchdog rests while the input is stalled by the search, so a
   // backpressure stall never turns waiting spectra into fills.
   assign wd_fire = wd_on && tready && (timer_r == '0) && wd_may_fill &&
       !owed_r[OWED_W-1] && !accept;
+
+  igz_fill_limit u_fill_limit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_plan        (i_plan),
+      .i_plan_active (i_plan_active),
+      .i_trig_pending(i_trig_pending),
+      .i_gap_max     (gap_max),
+      .i_clear       (accept),
+      .i_fill        (wd_fire),
+      .o_may_fill    (wd_may_fill)
+  );
 
   // ==========================================================================
   // SEQUENCE STATE
@@ -229,7 +234,6 @@ module igz_srx
     run_next_nxt = run_next_r;
     run_len_nxt = run_len_r;
     timer_nxt = timer_r;
-    wd_run_nxt = wd_run_r;
 
     // Switching the watchdog on starts a full interval
     if (wd_enabled && !wd_enabled_r) begin
@@ -244,7 +248,6 @@ module igz_srx
         next_nxt = spec_next_r;
         run_valid_nxt = 1'b0;
         run_len_nxt = '0;
-        wd_run_nxt = '0;
         timer_nxt = reload_accept_r;
       end else if (run_extend) begin
         run_len_nxt  = run_len_ext;
@@ -262,9 +265,6 @@ module igz_srx
     if (wd_fire) begin
       next_nxt  = next_r + 1'b1;
       timer_nxt = reload_fire_r;
-      if (wd_run_r != '1) begin
-        wd_run_nxt = wd_run_r + 1'b1;
-      end
     end
 
     // Any complete spectrum shows the source is alive, so it restarts the
@@ -387,9 +387,7 @@ module igz_srx
       run_valid_r <= 1'b0;
       run_len_r <= '0;
       timer_r <= '0;
-      wd_run_r <= '0;
       owed_r <= '0;
-      limit_r <= '0;
       wd_enabled_r <= 1'b0;
       wd_enabled_cfg_r <= 1'b0;
       slot_full_r <= '0;
@@ -407,11 +405,9 @@ module igz_srx
       run_valid_r <= run_valid_nxt;
       run_len_r <= run_len_nxt;
       timer_r <= timer_nxt;
-      wd_run_r <= wd_run_nxt;
       owed_r <= owed_nxt;
       wd_enabled_r <= wd_enabled;
       wd_enabled_cfg_r <= (i_fe_cfg.period != '0);
-      limit_r <= LIMIT_W'(i_plan.decim * (LIMIT_W'(i_plan.clus_w) + LIMIT_W'(DELAY_MARGIN)));
       slot_full_r <= slot_full_nxt;
       rd_sel_r <= rd_sel_nxt;
       busy_r <= busy_nxt;

@@ -1,4 +1,5 @@
 rtl/igz_pkg.sv
 rtl/igz_ram_1p.sv
+rtl/igz_fill_limit.sv
 rtl/igz_prx_win.sv
 dv/unit/prx_win/tb_prx_win.sv

@@ -156,8 +156,6 @@ KLayout DRC and LVS and power analysis have not been run.
 - If the held records of the clusterer span more than half the 32-bit sample
   time circle, the wrap-safe order is no longer consistent. That needs a storm
   of more than 2^31 samples.
-- The packet window's watchdog repeats the fill-limit logic of the stream
-  front end instead of sharing one module.
 - The reorder-window proof at window 4 takes about six minutes of the formal
   run.
 - Hold repair still inserts about 34,000 buffers, a tenth of the layout's
