@@ -106,7 +106,8 @@ The limit on fills in a row uses a count of watchdog fills since the last
 accepted spectrum, saturating at 8,191. The watchdog may make a fill while
 that count is below ``GAP_FILL_MAX`` (values above 8 act as 8), while
 ``i_trig_pending`` is high, or, with a plan active, while the count is below
-``DECIM x (W + 8)``. This product is formed from the plan in force, which the core copies from the shadow when a plan switch completes, so shadow writes and a pending plan do not change it. The watchdog also waits while 32,768 or more of
+``DECIM x (W + 8)``. The count and this test sit in ``igz_fill_limit``, which
+the packet window uses as well. The product is formed from the plan in force, which the core copies from the shadow when a plan switch completes, so shadow writes and a pending plan do not change it. The watchdog also waits while 32,768 or more of
 its fills wait behind the last accepted spectrum. The watchdog is off until the first
 spectrum after reset has set ``N``.
 
@@ -243,6 +244,24 @@ sequence rules of the interface and sends spectra to the core in exactly the
 format of the stream front end. The slots are one single-port RAM of
 ``16 x NCHAN/8`` words of 64 bits, addressed by slot and word. Parser writes
 always take the port.
+
+The window is built from four units, which ``igz_prx_win`` connects:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - ``igz_prx_slots``
+     - busy flags of the slots, the slot offer and the open claim
+   * - ``igz_prx_seq``
+     - decision pipeline, classification, ``E``, the line of numbers, the
+       number and resynchronization flag stored for each slot, counters
+   * - ``igz_prx_deadline``
+     - hold-timeout settings, the deadline of ``E`` and the fill limit
+       (``igz_fill_limit``)
+   * - ``igz_prx_release``
+     - release queue, payload RAM, prefetch and output
 
 .. list-table:: Parameters (only the proof changes the last four)
    :header-rows: 1
@@ -416,7 +435,9 @@ hold timeout, loss of the first packets after reset, reset in mid-traffic,
 and 200 random packets with and without the timeout.
 
 The invariants of the window are concurrent assertions in the RTL, written as
-one expression each so that the proof takes the same text. They state that
+one expression each so that the proof takes the same text. Each stands in the
+unit whose state it checks, and those that join units (slot ownership and
+the counts along the release queue) stand in ``igz_prx_win``. They state that
 every slot in use has exactly one owner, that every held entry carries the
 number of its place in the line, that numbers enter the release queue and
 leave the output in order, that a fill never takes the number of a held

@@ -12,6 +12,10 @@ rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
 rtl/igz_prx_parse.sv
 rtl/igz_fill_limit.sv
+rtl/igz_prx_slots.sv
+rtl/igz_prx_deadline.sv
+rtl/igz_prx_seq.sv
+rtl/igz_prx_release.sv
 rtl/igz_prx_win.sv
 rtl/igz_prx.sv
 rtl/igz_norm.sv

@@ -133,8 +133,8 @@ module fv_prx_win
 
   // HARNESS AND DESIGN AGREE
   a_open_fv :
-  assert property (@(posedge i_clk) !rst_n || (open_r == u_win.claim_open_r));
+  assert property (@(posedge i_clk) !rst_n || (open_r == u_win.u_slots.claim_open_r));
   a_since_fv :
-  assert property (@(posedge i_clk) !rst_n || (since_r == u_win.since_pkt_r));
+  assert property (@(posedge i_clk) !rst_n || (since_r == u_win.u_seq.since_pkt_r));
 
 endmodule
