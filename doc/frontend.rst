@@ -245,7 +245,8 @@ format of the stream front end. The slots are one single-port RAM of
 ``16 x NCHAN/8`` words of 64 bits, addressed by slot and word. Parser writes
 always take the port.
 
-The window is built from four units, which ``igz_prx_win`` connects:
+``igz_prx_win`` connects three units, and the sequence unit holds the
+deadline unit:
 
 .. list-table::
    :header-rows: 1
@@ -256,7 +257,7 @@ The window is built from four units, which ``igz_prx_win`` connects:
      - busy flags of the slots, the slot offer and the open claim
    * - ``igz_prx_seq``
      - decision pipeline, classification, ``E``, the line of numbers, the
-       number and resynchronization flag stored for each slot, counters
+       number and resynchronization flag stored for each slot, counter events
    * - ``igz_prx_deadline``
      - hold-timeout settings, the deadline of ``E`` and the fill limit
        (``igz_fill_limit``)
