@@ -4,6 +4,12 @@ import numpy as np
 
 from .params import COUNT_MASK, GAP_FILL_LIMIT
 
+# Cycles from the one in which a write of FE_PERIOD takes effect to the first
+# whose deadline it sets, and to that deadline's interval when it turns the
+# watchdog on
+SETTINGS_DELAY = 2
+SWITCH_ON_DELAY = 3
+
 
 @dataclass
 class InputSpectrum:
@@ -68,7 +74,7 @@ class StreamFrontEnd:
         self.expected = None  # N
         self.run_next = None  # next number of a resynchronization run
         self.run_len = 0
-        self.due = None  # due time of N
+        self.deadline = None  # cycle of the fill for N, set when its interval starts
         self.watchdog_fills = 0  # since the last accepted spectrum
         self.watchdog_stopped = False
 
@@ -86,14 +92,25 @@ class StreamFrontEnd:
     def next_deadline(self):
         if self.cfg.period == 0 or self.expected is None or self.watchdog_stopped:
             return None
-        return self.due + self.cfg.timeout
+        return self.deadline
+
+    def settle(self, cycle):
+        """Fix whatever the settings before a write that takes effect in cycle have decided."""
+
+    def switched_on(self, cycle):
+        """FE_PERIOD went from zero to nonzero in a write that takes effect in cycle."""
+        self.deadline = cycle + SWITCH_ON_DELAY + self.cfg.period + self.cfg.timeout
+
+    def _restart(self, end):
+        """A complete spectrum ending in cycle end starts a full interval."""
+        self.deadline = end + 1 + self.cfg.period + self.cfg.timeout
 
     def watchdog_fill(self, search):
         """Make the fill that falls due at next_deadline(), or stop the watchdog."""
         if not self._may_fill(search):
             self.watchdog_stopped = True
             return None
-        deadline = self.due + self.cfg.timeout
+        deadline = self.deadline
         spectrum = Spectrum(
             count=self.expected,
             powers=np.zeros(self.nchan, dtype=np.uint8),
@@ -105,14 +122,14 @@ class StreamFrontEnd:
         )
         self.counters.add("FE_TIMEOUT_FILL")
         self.expected = (self.expected + 1) & COUNT_MASK
-        self.due += self.cfg.period
+        self.deadline = deadline + self.cfg.period
         self.watchdog_fills += 1
         return spectrum
 
     # SEQUENCE RULES
     def _accept(self, item, resync=False):
         self.expected = (item.count + 1) & COUNT_MASK
-        self.due = item.end + 1 + self.cfg.period
+        self._restart(item.end)
         self.watchdog_fills = 0
         self.watchdog_stopped = False
         self.counters.add("FE_SPECTRA")
@@ -140,7 +157,7 @@ class StreamFrontEnd:
         # fill's reload.
         fill = self.watchdog_fill(search) if deadline == item.end else None
         if self.expected is not None and item.beats == self.nchan // 8:
-            self.due = item.end + 1 + self.cfg.period
+            self._restart(item.end)
         return out + ([fill] if fill is not None else [])
 
     def _classify(self, item):

@@ -8,6 +8,7 @@ from .detect import Detector
 from .frontend import StreamFrontEnd, split_beats
 from .norm import Normalizer
 from .packet import PacketFrontEnd, split_frames
+from . import params as P
 from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, Counters, Registers
 from .rfi import Excision
 
@@ -172,9 +173,17 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
                 counters.add("REG_REFUSED")
                 result.refused_writes += 1
                 continue
+            # A write is taken to take effect right after the input before it,
+            # as the testbench makes it then.
+            settings = op.addr in (P.REG_FE_PERIOD, P.REG_FE_TIMEOUT)
+            was_on = regs.fe.period != 0
+            if settings:
+                fe.settle(last_cycle)
             plan = regs.write(op.addr, op.data, counters)
             if plan is not None:
                 search.apply(plan)
+            if settings and not was_on and regs.fe.period != 0 and fe.expected is not None:
+                fe.switched_on(last_cycle)
 
     def forward(spectra):
         for spectrum in spectra:

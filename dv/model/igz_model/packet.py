@@ -25,6 +25,12 @@ SLOTS = 16
 WINDOW = 8
 LATE_SPAN = 8
 
+# Cycles from the one in which a write of FE_PERIOD or FE_TIMEOUT takes effect
+# to the first interval that uses it, and to the start of the interval made
+# when the write turns the hold timeout on
+PACKET_SETTINGS_DELAY = 5
+PACKET_SWITCH_ON_DELAY = 6
+
 
 def ip_value(address):
     return int(ipaddress.IPv4Address(address)) if isinstance(address, str) else int(address)
@@ -288,6 +294,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.held = {}
         self.now = 0
         self.run_overdue = False  # E overdue since the run started
+        self.owed = 0  # periods after self.deadline before the deadline of E
         self.slots = SlotUse(nchan)
         self.slot_limit = slot_limit
         self.search = None
@@ -327,9 +334,10 @@ class PacketFrontEnd(StreamFrontEnd):
             if not self._slot_free(item):
                 return []
             self.expected = seq
-            self.due = t
             self.held[seq] = Held(powers, item.ordinal)
-            return self._drain(t)
+            out = self._drain(t)
+            self._start(t, self.cfg.period + self.cfg.timeout, 0)
+            return out
 
         ahead = (seq - self.expected) & COUNT_MASK
         behind = (self.expected - seq) & COUNT_MASK
@@ -343,22 +351,24 @@ class PacketFrontEnd(StreamFrontEnd):
                 return []
             self._clear_run()
             out = []
-            if ahead == 0:
-                self.due = t
             first = (seq - (WINDOW - 1)) & COUNT_MASK
             if ahead >= WINDOW:
                 while self.expected != first:
-                    self.due = t
                     out.append(self._send_next(t, "FE_GAP_FILL"))
             self.held[seq] = Held(powers, item.ordinal)
-            return out + self._drain(t)
+            along = self._drain(t)
+            if ahead >= WINDOW:
+                self._start(t, self.cfg.period + self.cfg.timeout, len(along))
+            elif ahead == 0:
+                self._start(t, self.cfg.period + self.cfg.timeout, len(along) - 1)
+            return out + along
         return self._candidate(item, seq, powers)
 
     # RESYNCHRONIZATION
     def _overdue(self, cycle):
         if self.cfg.period == 0:
             return True
-        return self.run_overdue or self.due + self.cfg.timeout < cycle
+        return self.run_overdue or self._deadline() < cycle
 
     def _candidate(self, item, seq, powers):
         if self.run_next is None or seq != self.run_next:
@@ -384,14 +394,13 @@ class PacketFrontEnd(StreamFrontEnd):
         if self.held:
             top = max(self.held, key=lambda number: (number - self.expected) & COUNT_MASK)
             while self.expected != (top + 1) & COUNT_MASK:
-                self.due = t
                 out.append(self._send_next(t, "FE_GAP_FILL"))
         self._clear_run()
         self.counters.add("FE_RESYNC")
         self.expected = seq
-        self.due = t
         self.held[seq] = Held(powers, item.ordinal)
         out += self._drain(t, resync=True)
+        self._start(t, self.cfg.period + self.cfg.timeout, 0)
         return out
 
     def _clear_run(self):
@@ -402,11 +411,9 @@ class PacketFrontEnd(StreamFrontEnd):
     def _send_next(self, cycle, fill_counter=None, resync=False):
         """Send E, as data if held and otherwise as a fill counted in fill_counter.
 
-        The caller sets the due time of E first where a rule moves it. The
-        next number is due one period later in every case.
+        The caller sets the deadline of the new E with _start.
         """
         number = self.expected
-        self.due += self.cfg.period
         self.expected = (number + 1) & COUNT_MASK
         held = self.held.pop(number, None)
         self.slots.sent(cycle, held is not None, self._service())
@@ -435,15 +442,35 @@ class PacketFrontEnd(StreamFrontEnd):
         return out
 
     # HOLD TIMEOUT
+    # The deadline of E is the end of a chain of intervals: the first starts
+    # at the event that moved E, and one more FE_PERIOD follows for each
+    # number sent along with it. Every interval takes the settings in force
+    # when it starts, so a write moves no interval that has started.
+    def _start(self, cycle, length, owed):
+        self.deadline = cycle + length
+        self.owed = owed
+
+    def _deadline(self):
+        return self.deadline + self.owed * self.cfg.period
+
+    def settle(self, cycle):
+        """Fix the intervals that start before a write that takes effect in cycle is seen."""
+        while self.owed > 0 and self.deadline < cycle + PACKET_SETTINGS_DELAY:
+            self.deadline += self.cfg.period
+            self.owed -= 1
+
+    def switched_on(self, cycle):
+        self._start(cycle + PACKET_SWITCH_ON_DELAY, self.cfg.period + self.cfg.timeout, 0)
+
     def next_deadline(self):
         if self.cfg.period == 0 or self.expected is None or self.watchdog_stopped:
             return None
-        return self.due + self.cfg.timeout
+        return self._deadline()
 
     def watchdog_fill(self, search):
         """Fill E at its deadline and send what it frees, or stop at the fill limit."""
         self.search = search
-        cycle = self.due + self.cfg.timeout
+        cycle = self._deadline()
         if cycle < self.now:
             raise RuntimeError(f"hold-timeout deadline {cycle} passed unseen before cycle {self.now}")
         if self.run_next is not None:
@@ -454,7 +481,9 @@ class PacketFrontEnd(StreamFrontEnd):
         self.now = cycle
         self.watchdog_fills += 1
         out = [self._send_next(cycle, "FE_TIMEOUT_FILL")]
-        return out + self._drain(cycle)
+        along = self._drain(cycle)
+        self._start(cycle, self.cfg.period, len(along))
+        return out + along
 
 
 # CASE FRAMES

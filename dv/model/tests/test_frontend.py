@@ -191,3 +191,41 @@ def test_out_of_order_pair_costs_one_fill():
     assert (fill.count, fill.cycle) == (11, 1905)
     assert fe.receive(spectrum(2, 12, 1950)) != []
     assert counters["FE_TIMEOUT_FILL"] == 1
+
+
+def write(fe, cycle, **settings):
+    """A write of FE_PERIOD or FE_TIMEOUT that takes effect in cycle, as the model run makes it."""
+    was_on = fe.cfg.period != 0
+    fe.settle(cycle)
+    for name, value in settings.items():
+        setattr(fe.cfg, name, value)
+    if not was_on and fe.cfg.period != 0:
+        fe.switched_on(cycle)
+
+
+def test_a_write_moves_no_running_deadline():
+    fe, counters = front_end(period=400, timeout=1000)
+    fe.receive(spectrum(0, 10, 1003))
+    assert fe.next_deadline() == 1004 + 1400
+    write(fe, 1800, timeout=50)  # already 396 cycles past the due time
+    assert fe.next_deadline() == 2404
+    write(fe, 1900, period=300)
+    fill = fe.watchdog_fill(None)
+    assert fill.cycle == 2404
+    # The fill starts an interval of the new period, and the timeout waits for an arrival
+    assert fe.next_deadline() == 2404 + 300
+    assert fe.receive(spectrum(1, 12, 2600)) != []
+    assert fe.next_deadline() == 2601 + 300 + 50
+    write(fe, 2700, timeout=2000)
+    assert fe.next_deadline() == 2951
+    assert counters["FE_TIMEOUT_FILL"] == 1
+
+
+def test_switching_the_watchdog_on_starts_a_full_interval():
+    fe, counters = front_end(period=0, timeout=100)
+    fe.receive(spectrum(0, 10, 1003))
+    assert fe.next_deadline() is None
+    write(fe, 5000, period=400)
+    assert fe.next_deadline() == 5000 + 3 + 400 + 100
+    write(fe, 5100, period=0)
+    assert fe.next_deadline() is None

@@ -365,3 +365,46 @@ def test_completing_packet_without_a_slot_leaves_the_run():
     assert fe.receive(frame(2, 9001, 1002)) == []
     assert counters["PKT_FULL"] == 1 and counters["FE_STRAY"] == 1 and counters["FE_RESYNC"] == 0
     assert fe.run_next == 9001
+
+
+def write(fe, cycle, **settings):
+    """A write of FE_PERIOD or FE_TIMEOUT that takes effect in cycle, as the model run makes it."""
+    was_on = fe.cfg.period != 0
+    fe.settle(cycle)
+    for name, value in settings.items():
+        setattr(fe.cfg, name, value)
+    if not was_on and fe.cfg.period != 0:
+        fe.switched_on(cycle)
+
+
+def test_each_period_owed_takes_the_period_in_force_as_it_starts():
+    fe, counters = front_end(period=400, timeout=150)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 12, 1100))
+    fe.receive(frame(2, 11, 1200))  # 11 and 12 sent, 13 due one period after 12
+    assert fe.next_deadline() == 1200 + 800 + 150
+    write(fe, 1500, period=200, timeout=20)  # seen before 12's period starts at 1750
+    assert fe.next_deadline() == 1750 + 200
+    write(fe, 1800, period=1000)  # 12's period has started
+    assert fe.next_deadline() == 1950
+    fill = fe.watchdog_fill(None)
+    assert sent(fill) == [(13, True, False)]
+    assert fe.next_deadline() == 1950 + 1000  # the fill keeps the old timeout
+    fe.receive(frame(3, 14, 2500))
+    assert fe.next_deadline() == 2500 + 1000 + 20
+
+
+def test_a_shorter_timeout_never_fills_at_once():
+    fe, counters = front_end(period=400, timeout=1000)
+    fe.receive(frame(0, 10, 1000))
+    write(fe, 1600, timeout=10)
+    assert arrive(fe, 1, 11, 2300) == ([], [(11, False, False)])
+    assert counters["FE_TIMEOUT_FILL"] == 0
+    assert fe.next_deadline() == 2300 + 410
+
+
+def test_switching_the_hold_timeout_on_starts_a_full_interval():
+    fe, counters = front_end(period=0, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    write(fe, 3000, period=400)
+    assert fe.next_deadline() == 3000 + 6 + 400 + 100
