@@ -214,18 +214,31 @@ Watchdog
 ~~~~~~~~
 
 The watchdog keeps the search moving through an outage. It is off while
-``FE_PERIOD`` is zero. Each expected spectrum ``N`` has a due time: the cycle
-after the last beat of the most recent complete spectrum (accepted, late,
-duplicate or stray) plus ``FE_PERIOD``, or, when the watchdog has made a fill
-since that spectrum, the due time of the fill plus ``FE_PERIOD``. A complete
-spectrum that ends in the cycle of a fill counts as the more recent. Any
-arrival restarts the interval because the source is then known to be alive,
-so one spectrum that arrives early or out of order costs at most one fill. When spectrum ``N`` has not been completed and accepted by
-its due time plus ``FE_TIMEOUT``, a fill for ``N`` is sent at once, ``N``
-advances and ``FE_TIMEOUT_FILL`` counts. A spectrum ``N`` that has started but
+``FE_PERIOD`` is zero. Each expected spectrum ``N`` has a deadline. A complete
+spectrum (accepted, late, duplicate or stray) whose last beat is in cycle
+``L`` sets the deadline of the next ``N`` to its due time ``L + 1 +
+FE_PERIOD`` plus ``FE_TIMEOUT``. A fill made by the watchdog in cycle ``f``
+sets the deadline of the next ``N`` to ``f + FE_PERIOD``, so the fills of an
+outage keep the grace of the spectrum before it. A complete spectrum that
+ends in the cycle of a fill counts as the more recent. Any arrival restarts
+the interval because the source is then known to be alive, so one spectrum
+that arrives early or out of order costs at most one fill. When spectrum
+``N`` has not been completed and accepted by its deadline, a fill for ``N``
+is sent at once, ``N`` advances and ``FE_TIMEOUT_FILL`` counts. A spectrum ``N`` that has started but
 not ended by then is treated as missing, and it is dropped as late when it
 ends. Fills made by the watchdog therefore leave at the nominal rate once the
 first one has gone.
+
+A deadline takes ``FE_PERIOD`` and ``FE_TIMEOUT`` as they are in the cycle
+that sets it, and a later write never moves it. A new ``FE_TIMEOUT`` is
+therefore first used by the next complete spectrum, and a new ``FE_PERIOD``
+by the next complete spectrum or fill. A timeout shortened below the time
+already waited makes no fill before the deadline already set, and a longer
+one does not delay it. A write that takes effect in cycle ``c`` (see *Access
+timing*) is used by the deadlines set in cycle ``c + 2`` and later. A write
+of zero stops the watchdog from cycle ``c + 2``, and a nonzero ``FE_PERIOD``
+written while it is off sets the deadline to ``c + 3 + FE_PERIOD +
+FE_TIMEOUT``, as a complete spectrum ending in cycle ``c + 2`` would.
 
 The watchdog makes at most ``GAP_FILL_MAX`` fills in a row, unless the search
 still needs data to finish. It goes on making fills while the clusterer holds
@@ -410,6 +423,21 @@ stopped at its limit, the next packet that arrives as ``E`` is due at its
 arrival as above. Numbers that leave the window by a slide or a
 resynchronization take their send time as due time. With ``FE_PERIOD = 0``
 there is no hold timeout.
+
+A write of ``FE_PERIOD`` or ``FE_TIMEOUT`` never moves a deadline that is
+already counting, as on the stream input. The deadline of ``E`` is reached
+through a chain of intervals. The decision that moves ``E`` starts the
+first, of ``FE_PERIOD + FE_TIMEOUT`` after an arrival as ``E``, a slide or a
+resynchronization and of ``FE_PERIOD`` after a fill. Each number that the
+chain of due times puts between that decision and ``E`` adds an interval of
+``FE_PERIOD``, which starts when the one before it ends. An interval takes
+the settings in force in the cycle it starts. A new ``FE_TIMEOUT`` is
+therefore not used by the fills of an outage, only from the next arrival as
+``E``, slide or resynchronization. A write that takes effect in cycle ``c``
+is used by the intervals that start in cycle ``c + 5`` and later. A write of
+zero stops the hold timeout from cycle ``c + 5``, and a nonzero
+``FE_PERIOD`` written while it is off sets the deadline of ``E`` to ``c + 6
++ FE_PERIOD + FE_TIMEOUT``.
 
 ``FE_TIMEOUT`` trades reorder depth against trigger latency. The trigger
 bound of ``W + 8`` decimated periods allows about ``3.2`` decimated periods
@@ -632,12 +660,14 @@ neither applies nor clears. While ``BUSY``, every write to the plan,
      - ``FE_PERIOD``
      - RW
      - 0
-     - [23:0] nominal input spectrum period in cycles, 0 turns the watchdog off
+     - [23:0] nominal input spectrum period in cycles, 0 turns the watchdog
+       off. A deadline already set keeps its value.
    * - 0x0A8
      - ``FE_TIMEOUT``
      - RW
      - 0
-     - [23:0] grace after the due time, cycles
+     - [23:0] grace after the due time, cycles. A deadline already set keeps
+       its value.
    * - 0x0AC
      - ``FE_DST_IP``
      - RW
@@ -876,7 +906,8 @@ normalization (``NORM_IDLE_DROP``), and nothing is searched. The epoch bit is
 
 While ``BUSY``, writes to the shadow plan and a second APPLY are refused with
 SLVERR, leave every register unchanged and count in ``REG_REFUSED``.
-Front-end settings, ``IRQ_*`` and ``CNT_CLEAR`` act at once at any time. A
+Front-end settings, ``IRQ_*`` and ``CNT_CLEAR`` are taken at any time and do
+not wait for a plan. A
 write of ``CTRL`` with ``APPLY`` set while ``BUSY`` is refused whole,
 including a ``CNT_CLEAR`` in the same write.
 
