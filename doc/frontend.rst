@@ -329,11 +329,16 @@ number of numbers sent on.
 A fill is made at the deadline of ``E``, or later when it has to wait, and
 its row counts from the cycle in which it is made. Held numbers
 sent along with ``E`` keep the chain of due times one period apart, and only a
-slide or a resynchronization makes their send time the due time. The sums
-of the hold-timeout settings are formed over four register stages, so a write
-of ``FE_PERIOD`` or ``FE_TIMEOUT`` takes effect four cycles later, and writing
-a nonzero ``FE_PERIOD`` while the watchdog is off puts the deadline ``5 +
-FE_PERIOD + FE_TIMEOUT`` cycles after the write.
+slide or a resynchronization makes their send time the due time. The timer
+and the count are loaded only at these events and at each period owed, so a
+write of the settings never changes a load already made. The sums of the
+hold-timeout settings are formed over four register stages, so a write of
+``FE_PERIOD`` or ``FE_TIMEOUT`` reaches the loads four cycles after the
+register changes, and writing a nonzero ``FE_PERIOD`` while the watchdog is
+off puts the deadline ``5 + FE_PERIOD + FE_TIMEOUT`` cycles after that.
+``FE_PERIOD - 1``, which a fill and each period owed load, takes only two
+stages, so those loads see a new ``FE_PERIOD`` two cycles earlier than the
+interface allows. This is listed as a known issue.
 
 A timeout fill for ``E`` is made in the first cycle at or after its deadline in
 which

@@ -720,6 +720,10 @@ of each bundle.
    * - ``gap_clamp``, ``fe_retune``
      - ``GAP_FILL_MAX`` 15 acting as 8 and ``RESYNC_RUN`` 0 as 1, front-end
        settings changed under traffic
+   * - ``fe_retune_live``
+     - ``FE_TIMEOUT`` cut below the time already waited, then raised, and
+       ``FE_PERIOD`` raised, each while a watchdog deadline runs: the
+       deadlines already set hold (one gap fill, two timeout fills, two late)
    * - ``watchdog_limit``
      - outages that reach the watchdog's fill limit exactly and exceed it by
        one, without a plan (``GAP_FILL_MAX``) and with one
@@ -878,6 +882,10 @@ case runs at the test build with the hold timeout on unless stated, and test
      - packets 11 and 12 swapped at ``FE_TIMEOUT`` 100: one fill for 11 and
        11 late, then 387 packets in order with no fill or late packet, as the
        deadlines follow the arrivals of ``E`` and not the early send of 12
+   * - ``pkt_fe_retune_live``
+     - ``FE_TIMEOUT`` cut below the time already waited, then raised, and
+       ``FE_PERIOD`` raised, each while a hold deadline runs: the deadlines
+       already set hold (packet 100 taken, 151 and 201 filled and late)
    * - ``pkt_slow_source``
      - a source period of 404 cycles against ``FE_PERIOD`` 400 for 400
        packets: no timeout fill and no late packet while the source runs
