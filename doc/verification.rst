@@ -885,7 +885,9 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_fe_retune_live``
      - ``FE_TIMEOUT`` cut below the time already waited, then raised, and
        ``FE_PERIOD`` raised, each while a hold deadline runs: the deadlines
-       already set hold (packet 100 taken, 151 and 201 filled and late)
+       already set hold (packet 100 taken, 151 and 201 filled and late),
+       and a period owed for a held packet takes the ``FE_PERIOD`` written
+       before it starts (packet 302 taken)
    * - ``pkt_slow_source``
      - a source period of 404 cycles against ``FE_PERIOD`` 400 for 400
        packets: no timeout fill and no late packet while the source runs
