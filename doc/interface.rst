@@ -219,14 +219,14 @@ spectrum (accepted, late, duplicate or stray) whose last beat is in cycle
 ``L`` sets the deadline of the next ``N`` to its due time ``L + 1 +
 FE_PERIOD`` plus ``FE_TIMEOUT``. A fill made by the watchdog in cycle ``f``
 sets the deadline of the next ``N`` to ``f + FE_PERIOD``, so the fills of an
-outage keep the grace of the spectrum before it. A complete spectrum that
+outage keep the grace of the spectrum before them. A complete spectrum that
 ends in the cycle of a fill counts as the more recent. Any arrival restarts
 the interval because the source is then known to be alive, so one spectrum
 that arrives early or out of order costs at most one fill. When spectrum
 ``N`` has not been completed and accepted by its deadline, a fill for ``N``
-is sent at once, ``N`` advances and ``FE_TIMEOUT_FILL`` counts. A spectrum ``N`` that has started but
-not ended by then is treated as missing, and it is dropped as late when it
-ends. Fills made by the watchdog therefore leave at the nominal rate once the
+is sent at once, ``N`` advances and ``FE_TIMEOUT_FILL`` counts. A spectrum
+``N`` that has started but not ended by then is treated as missing, and it is
+dropped as late when it ends. Fills made by the watchdog therefore leave at the nominal rate once the
 first one has gone.
 
 A deadline takes ``FE_PERIOD`` and ``FE_TIMEOUT`` as they are in the cycle
@@ -235,9 +235,9 @@ therefore first used by the next complete spectrum, and a new ``FE_PERIOD``
 by the next complete spectrum or fill. A timeout shortened below the time
 already waited makes no fill before the deadline already set, and a longer
 one does not delay it. A write that takes effect in cycle ``c`` (see *Access
-timing*) is used by the deadlines set in cycle ``c + 2`` and later. A write
-of zero stops the watchdog from cycle ``c + 2``, and a nonzero ``FE_PERIOD``
-written while it is off sets the deadline to ``c + 3 + FE_PERIOD +
+timing*) is used by the deadlines set in cycle ``c + 2`` and later. Writing
+zero to ``FE_PERIOD`` stops the watchdog from cycle ``c + 2``, and a nonzero
+``FE_PERIOD`` written while it is off sets the deadline to ``c + 3 + FE_PERIOD +
 FE_TIMEOUT``, as a complete spectrum ending in cycle ``c + 2`` would.
 
 The watchdog makes at most ``GAP_FILL_MAX`` fills in a row, unless the search
@@ -250,6 +250,7 @@ handled by the sequence rules. With no plan active the watchdog stops after
 
 The watchdog timer does not run while ``o_spec_tready`` is low, so spectra
 held at the input by backpressure from the search never turn into fills.
+Every cycle in which it is low moves the deadline one cycle later.
 
 Packet input
 ------------
@@ -426,16 +427,16 @@ there is no hold timeout.
 
 A write of ``FE_PERIOD`` or ``FE_TIMEOUT`` never moves a deadline that is
 already counting, as on the stream input. The deadline of ``E`` is reached
-through a chain of intervals. The decision that moves ``E`` starts the
-first, of ``FE_PERIOD + FE_TIMEOUT`` after an arrival as ``E``, a slide or a
-resynchronization and of ``FE_PERIOD`` after a fill. Each number that the
+through a chain of intervals. The first starts at the decision that moves
+``E``. It lasts ``FE_PERIOD + FE_TIMEOUT`` after an arrival as ``E``, a slide
+or a resynchronization, and ``FE_PERIOD`` after a fill. Each number that the
 chain of due times puts between that decision and ``E`` adds an interval of
 ``FE_PERIOD``, which starts when the one before it ends. An interval takes
 the settings in force in the cycle it starts. A new ``FE_TIMEOUT`` is
 therefore not used by the fills of an outage, only from the next arrival as
 ``E``, slide or resynchronization. A write that takes effect in cycle ``c``
-is used by the intervals that start in cycle ``c + 5`` and later. A write of
-zero stops the hold timeout from cycle ``c + 5``, and a nonzero
+is used by the intervals that start in cycle ``c + 5`` and later. Writing
+zero to ``FE_PERIOD`` stops the hold timeout from cycle ``c + 5``, and a nonzero
 ``FE_PERIOD`` written while it is off sets the deadline of ``E`` to ``c + 6
 + FE_PERIOD + FE_TIMEOUT``.
 
@@ -907,8 +908,7 @@ normalization (``NORM_IDLE_DROP``), and nothing is searched. The epoch bit is
 While ``BUSY``, writes to the shadow plan and a second APPLY are refused with
 SLVERR, leave every register unchanged and count in ``REG_REFUSED``.
 Front-end settings, ``IRQ_*`` and ``CNT_CLEAR`` are taken at any time and do
-not wait for a plan. A
-write of ``CTRL`` with ``APPLY`` set while ``BUSY`` is refused whole,
+not wait for a plan. A write of ``CTRL`` with ``APPLY`` set while ``BUSY`` is refused whole,
 including a ``CNT_CLEAR`` in the same write.
 
 Blanking. After a plan switch or a resynchronization the statistics of the
