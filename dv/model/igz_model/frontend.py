@@ -4,10 +4,8 @@ import numpy as np
 
 from .params import COUNT_MASK, GAP_FILL_LIMIT
 
-# Cycles from the one in which a write of FE_PERIOD takes effect to the first
-# whose deadline it sets, and to that deadline's interval when it turns the
-# watchdog on
-SETTINGS_DELAY = 2
+# Cycles from the one in which a write of FE_PERIOD that turns the watchdog on
+# takes effect to the start of the interval it sets
 SWITCH_ON_DELAY = 3
 
 
@@ -95,7 +93,7 @@ class StreamFrontEnd:
         return self.deadline
 
     def settle(self, cycle):
-        """Fix whatever the settings before a write that takes effect in cycle have decided."""
+        """Nothing to fix before a write: a deadline of the stream input is whole once set."""
 
     def switched_on(self, cycle):
         """FE_PERIOD went from zero to nonzero in a write that takes effect in cycle."""
