@@ -422,8 +422,9 @@ The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
 stopped at its limit, the next packet that arrives as ``E`` is due at its
 arrival as above. Numbers that leave the window by a slide or a
-resynchronization take their send time as due time. With ``FE_PERIOD = 0``
-there is no hold timeout.
+resynchronization, and the held numbers sent at once behind them, take their
+send time as due time, so the next ``E`` is due one ``FE_PERIOD`` after that
+send. With ``FE_PERIOD = 0`` there is no hold timeout.
 
 A write of ``FE_PERIOD`` or ``FE_TIMEOUT`` never moves a deadline that is
 already counting, as on the stream input. The deadline of ``E`` is reached
@@ -435,7 +436,9 @@ chain of due times puts between that decision and ``E`` adds an interval of
 the settings in force in the cycle it starts. A new ``FE_TIMEOUT`` is
 therefore not used by the fills of an outage, only from the next arrival as
 ``E``, slide or resynchronization. A write that takes effect in cycle ``c``
-is used by the intervals that start in cycle ``c + 5`` and later. Writing
+is used by the intervals of ``FE_PERIOD + FE_TIMEOUT`` that start in cycle
+``c + 5`` and later, and by the intervals of ``FE_PERIOD`` alone that start in
+cycle ``c + 3`` and later. Writing
 zero to ``FE_PERIOD`` stops the hold timeout from cycle ``c + 5``, and a nonzero
 ``FE_PERIOD`` written while it is off sets the deadline of ``E`` to ``c + 6
 + FE_PERIOD + FE_TIMEOUT``.

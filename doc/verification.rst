@@ -956,6 +956,11 @@ case runs at the test build with the hold timeout on unless stated, and test
      - packets 11 and 12 swapped at ``FE_TIMEOUT`` 100: one fill for 11 and
        11 late, then 387 packets in order with no fill or late packet, as the
        deadlines follow the arrivals of ``E`` and not the early send of 12
+   * - ``pkt_slide_drain``
+     - a burst holds 22 and 24 behind a lost 21, then 31 slides the window
+       and sends 24 behind the leaving 23: the fill of 25 comes one
+       ``FE_PERIOD + FE_TIMEOUT`` after the slide, so 33, late behind a lost
+       32, is held and slides nothing
    * - ``pkt_fe_retune_live``
      - ``FE_TIMEOUT`` cut below the time already waited, then raised, and
        ``FE_PERIOD`` raised, each while a hold deadline runs: the deadlines

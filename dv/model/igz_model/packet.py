@@ -25,10 +25,11 @@ SLOTS = 16
 WINDOW = 8
 LATE_SPAN = 8
 
-# Cycles from the one in which a write of FE_PERIOD or FE_TIMEOUT takes effect
-# to the first interval that uses it, and to the start of the interval made
-# when the write turns the hold timeout on
-PACKET_SETTINGS_DELAY = 5
+# Cycles from the one in which a write of FE_PERIOD takes effect to the first
+# interval of the period alone that uses it, and to the start of the interval
+# made when the write turns the hold timeout on. Intervals of period and
+# timeout start at arrivals, which the cases keep far from any write.
+PACKET_PERIOD_DELAY = 3
 PACKET_SWITCH_ON_DELAY = 6
 
 
@@ -364,7 +365,7 @@ class PacketFrontEnd(StreamFrontEnd):
             self.held[seq] = Held(powers, item.ordinal)
             along = self._drain(t)
             if ahead >= WINDOW:
-                self._start(t, self.cfg.period + self.cfg.timeout, len(along))
+                self._start(t, self.cfg.period + self.cfg.timeout, 0)
             elif ahead == 0:
                 self._start(t, self.cfg.period + self.cfg.timeout, len(along) - 1)
             return out + along
@@ -450,7 +451,7 @@ class PacketFrontEnd(StreamFrontEnd):
     # HOLD TIMEOUT
     # The deadline of E is the end of a chain of intervals: the first starts
     # at the event that moved E, and one more FE_PERIOD follows for each
-    # number sent along with it. Every interval takes the settings in force
+    # number an arrival or a fill sends along with it. Every interval takes the settings in force
     # when it starts, so a write moves no interval that has started.
     def _start(self, cycle, length, owed):
         self.deadline = cycle + length
@@ -461,7 +462,7 @@ class PacketFrontEnd(StreamFrontEnd):
 
     def settle(self, cycle):
         """Fix the intervals that start before a write that takes effect in cycle is seen."""
-        while self.owed > 0 and self.deadline < cycle + PACKET_SETTINGS_DELAY:
+        while self.owed > 0 and self.deadline < cycle + PACKET_PERIOD_DELAY:
             self.deadline += self.cfg.period
             self.owed -= 1
 

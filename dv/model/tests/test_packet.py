@@ -270,9 +270,9 @@ def test_source_one_percent_off_the_period_makes_no_fill(spacing):
 def test_numbers_leaving_by_a_slide_are_due_when_sent():
     fe, counters = front_end(period=400, timeout=150)
     feed(fe, [20, 22, 24])
-    fe.receive(frame(3, 31, 1350))  # 21 .. 23 leave, 24 is sent as the new E
+    fe.receive(frame(3, 31, 1350))  # 21 .. 23 leave, 24 is sent along with them
     assert fe.expected == 25
-    assert fe.next_deadline() == 1350 + 800 + 150
+    assert fe.next_deadline() == 1350 + 400 + 150
 
 
 def test_hold_timeout_stops_at_gap_fill_max_without_plan():
