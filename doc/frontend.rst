@@ -417,10 +417,12 @@ The window's held bits are also kept in a register aligned to ``E``, and the
 timer's zero flag is registered beside it.
 
 Synthesis of ``igz_prx`` at ``NCHAN = 256`` against the slow-corner library,
-with ideal clocks and before repair, meets the 10.4 ns clock with 0.07 ns of
-slack and no failing endpoint. The worst path runs from the release queue
-read pointer through the head fill count to ``slot_fills_r``. The unit has not
-been placed on its own.
+with ideal clocks and before repair, met the 10.4 ns clock with 0.07 ns of
+slack and no failing endpoint before the window was split into its present
+modules, and this unit run was not repeated after the split, which kept every
+register. The worst path ran from the release queue read pointer through the
+head fill count to ``slot_fills_r``. The unit has not been placed on its own.
+The whole packet top is timed by ``make synth VARIANT=pkt``.
 
 Verification
 ~~~~~~~~~~~~
