@@ -1,10 +1,12 @@
 # GATE-LEVEL SIMULATION of the synthesized test build, started from unknown values
-GLS_DIR     = build/gls/$(VARIANT)
-GLS_CASE   ?= latency_decim1
-GLS_NETLIST = $(GLS_DIR)/synth/$(TOP).v
-GLS_GATES   = $(GLS_DIR)/$(TOP)_gates.v
-GLS_DEFINE  = +define+IGZ_VARIANT_$(shell echo $(VARIANT) | tr a-z A-Z)
-GLS_FILES   = $(GLS_DEFINE) rtl/igz_pkg.sv dv/gls/$(TOP).sv $(GLS_GATES) -f dv/tb/files.f
+GLS_DIR         = build/gls/$(VARIANT)
+GLS_CASE_stream = latency_decim1
+GLS_CASE_pkt    = pkt_loss_decim1
+GLS_CASE       ?= $(GLS_CASE_$(VARIANT))
+GLS_NETLIST     = $(GLS_DIR)/synth/$(TOP).v
+GLS_GATES       = $(GLS_DIR)/$(TOP)_gates.v
+GLS_DEFINE      = +define+IGZ_VARIANT_$(shell echo $(VARIANT) | tr a-z A-Z)
+GLS_FILES       = $(GLS_DEFINE) rtl/igz_pkg.sv dv/gls/$(TOP).sv $(GLS_GATES) -f dv/tb/files.f
 
 .PHONY: gls
 gls:
@@ -20,7 +22,7 @@ gls:
 	grep -qx PASS $(GLS_DIR)/reset.log
 # one top-level case
 	PYTHONPATH=dv/model $(PYTHON) -m igz_model gen --case dv/tests/cases/$(GLS_CASE).json \
-	    --out $(GLS_DIR)/case | tee $(GLS_DIR)/case_gen.log
+	    --variant $(VARIANT) --out $(GLS_DIR)/case | tee $(GLS_DIR)/case_gen.log
 	$(GLS_SIM_RUN) $(GLS_FILES) --top tb_top +CASE=$(GLS_DIR)/case \
-	    2>&1 | tee $(GLS_DIR)/case.log
+	    $$(cat $(GLS_DIR)/case/plusargs.txt 2>/dev/null) 2>&1 | tee $(GLS_DIR)/case.log
 	grep -qx PASS $(GLS_DIR)/case.log
