@@ -102,7 +102,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
 | `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 10 to 20 minutes on 8 cores) |
-| `make gls VARIANT=stream` | the synthesized test build from unknown values: reset check and one top-level case |
+| `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
 known issues in `dv/tests/known_issues.txt`. A listed known issue still runs,
@@ -128,7 +128,7 @@ The tools behind these targets, their versions and commands are in `tools/`
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | hold buffers inserted in the layout build | none set by the requirements | stream 33,975, packet 35,362 (37,254 before the reset change) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.12 ns to spare, 317,864 cells, 55,240 flops; packet 0.23 ns to spare, 309,666 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
-| synthesized test build of the stream top from unknown values | every control output known out of reset, one top-level case passes | 9 of 9 control outputs known from reset release; `latency_decim1` passes (5 records, 5 triggers) | `make gls VARIANT=stream` |
+| synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement.
 KLayout DRC and LVS and power analysis have not been run.
