@@ -30,8 +30,9 @@ GLS_SIM_RUN       = $(SIM_RUN) --timescale 1ns/1ps -nospecify -DFUNCTIONAL \
 
 # Synthesis of one build: $(1) top, $(2) file list, $(3) parameters, $(4) netlist.
 # The reports go to the folder named like the netlist without its suffix.
-# SYNTH_CLOCK_GATE=sg13g2_lgcp_1 turns register enables into clock gates.
-SYNTH_CLOCK_GATE ?=
+# Register enables become the kit's clock gates, unless SYNTH_CLOCK_GATE is
+# given empty on the command line.
+SYNTH_CLOCK_GATE ?= sg13g2_lgcp_1
 SYNTH_RUN = SYNTH_LIBS="$(STD_SLOW_LIB) $(SRAM_SLOW_LIBS)" \
             SYNTH_LEFS="$(STD_TECH_LEF) $(STD_CELL_LEF)" \
             SYNTH_SDC=syn/igz_frb.sdc SYNTH_THREADS=$(JOBS) \
