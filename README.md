@@ -124,10 +124,10 @@ The tools behind these targets, their versions and commands are in `tools/`
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.5% branches (`igz_prx_parse` 100% and 100%, `igz_prx_win` 100% and 97.7%) | `make coverage` |
 | planted faults caught | 30, at most two waived | 34 rows: 27 caught, 6 proved equivalent, 1 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.419 / +3.650 ns, hold +0.131 / +0.071 ns, 0 DRC, 0 unrouted, 320,825 cells, 17 macros, 57% utilization; packet: setup +1.520 / +3.535 ns, hold +0.162 / +0.084 ns, 0 DRC, 0 unrouted, 322,140 cells, 18 macros, 59% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.693 / +3.799 ns, hold +0.224 / +0.115 ns, 0 DRC, 0 unrouted, 234,411 cells, 17 macros, 53% utilization; packet: setup +1.698 / +3.855 ns, hold +0.092 / +0.076 ns, 0 DRC, 0 unrouted, 238,524 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | stream 33,975, packet 35,362 (37,254 before the reset change) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.12 ns to spare, 317,864 cells, 55,240 flops; packet 0.23 ns to spare, 309,666 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 12,974, packet 13,534; without them: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout, measured before clock gates became the default: stream 0.12 ns to spare, 317,864 cells, 55,240 flops; packet 0.23 ns to spare, 309,666 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement.
@@ -160,16 +160,16 @@ KLayout DRC and LVS and power analysis have not been run.
   front end instead of sharing one module.
 - The reorder-window proof at window 4 takes about six minutes of the formal
   run.
-- Hold repair still inserts about 34,000 buffers, a tenth of the layout's
-  cells. The report of the paths before repair
-  (`build/pnr/<variant>/4_hold_before_repair.txt`) shows the cause: the kit has no flip-flop with an enable, so every enable register
-  closes a loop through its multiplexer with +0.13 ns of hold slack, under
-  the flow's 0.2 ns margin. Clock gating in synthesis
-  (`SYNTH_CLOCK_GATE=sg13g2_lgcp_1`) removes those loops and cut the stream
-  layout to 13,267 hold buffers on earlier RTL, but on the current RTL the
-  gated netlist fails the equivalence check on 20 bits of the S/N statistics
-  RAM that are never read, so it is off by default. Port inputs also need
-  padding, because the clock tree's delay differs by about 1 ns between the
-  corners and one minimum input delay cannot match both.
-- Fast-corner hold slack of both layouts (+0.071 ns stream, +0.084 ns
-  packet) is under the flow's 0.2 ns margin, though not negative.
+- Hold repair still inserts about 13,000 buffers in each layout build. The
+  kit has no flip-flop with an enable, so synthesis turns register enables
+  into clock gates (`sg13g2_lgcp_1`), which took the count down from about
+  34,000. The report of the paths before repair
+  (`build/pnr/<variant>/4_hold_before_repair.txt`) shows where the rest go.
+  About 6,700 endpoints are register-to-register stages with no logic
+  between, and 2,600 to 3,900 are port inputs and the reset, which need padding
+  because the clock tree's delay differs by about 1 ns between the corners
+  and one minimum input delay cannot match both. The gates also double the
+  clock buffers of the packet layout (15,092 against 7,572).
+- Fast-corner hold slack of both layouts (+0.115 ns stream, +0.076 ns
+  packet) is under the flow's 0.2 ns margin, though not negative. The packet
+  layout's slow-corner hold slack (+0.092 ns) is also under it.
