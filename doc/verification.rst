@@ -132,7 +132,9 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
    * - ``plans``
      - mid-stream plans: ``after`` (slot) and the changed fields. The
        generator rewrites the changed COEF words (they depend on ``DECIM``)
-       and registers, then writes ``APPLY``.
+       and registers, then writes ``APPLY``. With ``spread`` (slots) the
+       rewrites are spread evenly over that many slots before ``after``, and
+       only ``APPLY`` is left in slot ``after``.
    * - ``fe``
      - ``gap_fill_max``, ``resync_run``, ``period`` (``FE_PERIOD``, the slot
        period by default, 0 turns the watchdog off) and ``timeout``
@@ -161,7 +163,8 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
      - ``outages`` (``at``, ``length``: slots not sent), ``gaps`` (``at``,
        ``idle``: extra cycles before a slot), ``bursts`` (``from``,
        ``count``, ``period``), ``beat_idle`` (random idle cycles up to this
-       value between the beats of a spectrum), ``jitter``
+       value between the beats of a spectrum), ``stalls`` (``at``, ``idle``:
+       extra cycles before the last beat of a slot's spectrum), ``jitter``
    * - ``writes``, ``reads``
      - extra register accesses: ``after`` (slot), ``reg`` (name or address),
        ``data`` and, for reads, ``mask``
@@ -177,8 +180,10 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
      - register accesses in list order: ``after`` (slot), ``kind`` (``R`` or
        ``W``), ``reg``, ``data`` and, for reads, ``mask``. A read whose
        ``data`` is ``"model"`` expects a counter's value from a model run of
-       the input and writes before it, or the contents of a register that
-       only the case writes.
+       the input and writes before it, a word of ``DEAD`` or ``SKFLAG``
+       from such a run (the RTL may be up to a spectrum behind it, so the read
+       is placed away from a mark or a block end), or the contents of a
+       register that only the case writes.
    * - ``bench``
      - testbench plusargs by name (``sink_ready``, ``reset_at``, ...), written
        to ``plusargs.txt`` in the bundle and placed after those of the test
@@ -327,6 +332,10 @@ These keys come on top of those of the stream cases.
    * - ``counter_ranges``
      - counter name and ``[low, high]``, for a counter that the
        specification bounds but does not fix
+   * - ``deadline_margin``
+     - cycles that every hold-timeout deadline of the model, whether it
+       makes a fill or not, must keep from the last beat of every valid frame
+       (off by default)
 
 .. list-table:: Frame faults
    :header-rows: 1
@@ -377,6 +386,10 @@ These keys come on top of those of the stream cases.
    * - ``noise``
      - random ``tkeep`` and ``tuser`` on every beat but the last
      - valid
+   * - ``null_last``
+     - one more beat after the last with no ``tkeep`` bit set, so the beat
+       before it counts eight bytes
+     - as for the frame so lengthened
 
 Bundle of the packet variant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -564,6 +577,33 @@ Register tests
    * - interrupt race
      - ``PLAN_ERROR`` raised under back-to-back W1C writes at eight phases,
        ``o_irq`` seen high after every refusal
+   * - plan limits (``+TEST=plan_limits``)
+     - ``MAX_DELAY`` from a refused plan, of a zero ``DM0 + NDM`` and
+       saturated past 16 bits (65,535, 65,536, 65,550 and the largest
+       ``COEF``, ``DM0`` and ``NDM``), each ``RATE`` refusal and its
+       neighbours, ``NDM`` above the build in the high bits of its field,
+       ``SPAN_MAX`` one below ``W`` 255, ``CTRL`` without ``wstrb[0]``, then
+       a plan at the top of every range with a delay of 2,040 at ``NDM_MAX``
+       and one at the bottom with ``DM0`` 65,520. While the first is busy,
+       ``COEF`` is read during validation, writes above ``NCHAN`` are
+       refused and front-end, ``IRQ_ENABLE`` and ``CNT_CLEAR`` writes are
+       taken. Every ``COEF`` word is read and ``PLAN_APPLIED`` cleared back
+       to back while each plan switches, and ``o_irq`` must be seen high.
+   * - COEF write at reset (``+TEST=coef_reset``)
+     - reset falling 0 to 3 cycles after both beats of a ``COEF`` write,
+       for one cycle at offset 0: the word lands and no response comes.
+       Then a reset in the middle of a validation: reset values, and the
+       next APPLY validated from them
+   * - register access (``+TEST=rw_race``)
+     - a read and a write of two ``COEF`` words, ``MASK[0]``, ``PLAN_DM0``
+       and ``FE_TIMEOUT`` offered 3 cycles apart to 3 cycles apart, with
+       the write beats together or 2 cycles apart: the old value when AR is
+       taken no later than the last write beat, else the new one. Then every
+       strobe pattern on two ``COEF`` words and three plan registers, a W1C
+       without its strobe, ``o_irq`` following ``IRQ_ENABLE`` over a pending
+       bit, the two low address bits set, ``rvalid`` 3 and
+       ``bvalid`` 2 cycles after their requests while the other response
+       waits, and a second write held off until the first response is taken
 
 The testbench runs under the simulator and under Verilator 5.052, which
 measures coverage. From the ports the same-cycle rule of a counter clear can
@@ -643,6 +683,71 @@ of each bundle.
    * - ``fill_counter``
      - DECIM 4 with a lost spectrum at the start of a pulse's decimation
        group at each phase, so a record's counter comes from a gap fill
+   * - ``outage_shadow_plan``
+     - shadow ``W`` and ``DECIM`` rewritten while a plan with ``W`` 1 is
+       active, then an outage of 12: the watchdog stops after the 9 fills of
+       the plan in force, and 3 gap fills follow
+   * - ``stalled_spectrum``
+     - a spectrum stopped for 1,000 cycles before its last beat: three
+       fills at their deadlines, then that spectrum and the two queued
+       behind it dropped as late
+   * - ``count_wrap``
+     - the spectrum counter crossing 2^48 with a swap, a gap fill, a
+       duplicate and a pulse across the wrap
+   * - ``dm0_high``
+     - ``DM0`` 65,472, so ``DM0 + NDM - 1`` is 65,535
+   * - ``wrap_deep_decim8``
+     - the deepest accepted delay at ``DECIM`` 8, pulses at trials 0 and 63
+       in one batch and across the delay-line wrap
+   * - ``cluster_w0``, ``cluster_wmax``, ``span_min``, ``dmwin_max``
+     - ``W`` 0, ``W`` 255 with ``SPAN_MAX`` equal to it (a merged cluster
+       closed by ``SPAN_MAX``), ``SPAN_MAX`` and ``W`` of 1, ``DMWIN``
+       1,023
+   * - ``storm_zero``, ``storm_stall``, ``storm_plan``
+     - ``STORM_HITS`` 0 with ``STORM_BATCHES`` 1, a storm that starts and
+       ends while the sink is stalled past FIFO overflow, a plan with new
+       storm limits applied during a storm, with the interrupt status read
+   * - ``decim_plans``, ``decim_all``, ``ndm_plans``, ``mask_plans``
+     - plans applied mid-stream at ``DECIM`` 1, 8, 3, 3 and 1, at every
+       ``DECIM`` from 1 to 8 in turn, with ``NDM`` and ``DM0`` changed, and
+       with every channel and then half masked
+   * - ``sk_plans``
+     - CW in 8 channels while plans change the SK block in mid-block (M 64,
+       256, 16, SK off, 64)
+   * - ``storm_edge_start``, ``storm_edge_end``
+     - a batch with exactly ``STORM_HITS`` hits, which is not stormy, in the
+       lead-in and at the end of a storm (the counts hold at run seed 1)
+   * - ``plan_resync``
+     - a source restart two spectra after a plan change and another while
+       a plan is pending
+   * - ``resync_run_max``
+     - ``RESYNC_RUN`` 15: two strays, then a restart taken on the sixteenth
+       spectrum of its numbering
+   * - ``gap_clamp``, ``fe_retune``
+     - ``GAP_FILL_MAX`` 15 acting as 8 and ``RESYNC_RUN`` 0 as 1, front-end
+       settings changed under traffic
+   * - ``watchdog_limit``
+     - outages that reach the watchdog's fill limit exactly and exceed it by
+       one, without a plan (``GAP_FILL_MAX``) and with one
+       (``DECIM x (W + 8)``)
+   * - ``deadline_tie``, ``deadline_miss``, ``deadline_straddle``
+     - every spectrum ends in the cycle of its watchdog deadline (no fill),
+       or one cycle after it (a fill, then the spectrum late), and spectra
+       with idle cycles between their beats that start before the deadline
+       and end after it
+   * - ``long_spectra``
+     - long spectra of 8 to 2,048 beats, each dropped whole (watchdog off)
+   * - ``snr_saturate``
+     - ``NORM_GAIN`` 0.3 and ``SNR_FLOOR`` 1: a bright width-16 pulse
+       saturates S/N at 255.996 in many members, so the best member is
+       decided by time and DM
+   * - ``skflag_status``
+     - ``SKFLAG`` read in the middle of SK blocks while CW in 8 channels is
+       flagged, against the model
+   * - ``dead_status``
+     - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
+       channels go dead, each ``DEAD`` read 45 slots or more from the marks
+       the model gives at run seeds 1 to 20
    * - ``random:1`` to ``random:4``
      - constrained-random cases, below
 
@@ -653,7 +758,17 @@ Other rows replay a case with bench options:
   ``pulse_widths`` and ``storm`` with the sink ready in 40% and 50% of
   cycles and AXI4-Lite waits of up to 3 and 2 cycles;
 * ``top_reset_mid_case``, ``top_outage_reset`` and ``top_cw_sk_reset``:
-  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case.
+  ``plan_midstream``, ``outage_20`` and ``cw_sk`` with a reset in mid-case;
+* ``top_cluster_w0_backpressure``: ``cluster_w0`` (63 records) with the
+  sink ready in 30% of cycles and AXI4-Lite waits of up to 3 cycles, also
+  in the packet variant;
+* ``top_reset_one_cycle``: ``plan_midstream`` with a reset of one cycle;
+* ``top_reset_pending``: ``plan_midstream`` with a reset about 800 cycles
+  after the APPLY of its plan change, while that plan is pending;
+* ``top_sink_stall_reset``: ``sink_stall`` with a reset while the sink is
+  stalled and records are held;
+* ``top_plan_limits``, ``top_coef_reset`` and ``top_rw_race``: the register
+  tests above that run on their own.
 
 Seeds
 ~~~~~
@@ -683,7 +798,8 @@ it to the generator, which keeps it in the bundle as ``case.json``. The rows
 ``make test TEST=top_random SEED=n`` draws from ``n`` and runs with run seed
 ``n``. A seed that fails stays in the list as a known issue until it is fixed.
 These cases run in the stream variant only, because they draw short and long
-spectra, which have no packet form.
+spectra, which have no packet form. The packet variant draws cases of its own
+(see *Packet random cases*).
 
 .. list-table::
    :header-rows: 1
@@ -701,7 +817,10 @@ spectra, which have no packet form.
        (short, long, duplicate, swap, stray, counter skip, at most one skip
        beyond ``GAP_FILL_MAX``), up to two outages shorter than the
        watchdog's fill limit, gaps, idle cycles inside spectra, jitter, and a
-       burst only with the watchdog off
+       burst only with the watchdog off. The watchdog is turned off after
+       the last spectrum, because after the input ends it may run on for an
+       unfired cluster, which the model sees fire up to a sweep earlier than
+       the RTL.
    * - sky
      - three to eight pulses at ideal S/N 12 to 45 outside the blanked
        stretches, CW and impulses in some cases, a dead channel in some
@@ -724,6 +843,73 @@ gap, so the watchdog makes no fill in it. The plan change gets a gap of its
 own because its writes may take longer than one period. ``trigger_slack``
 adds the gaps, the outages and two timeouts to every trigger bound, because
 the latency requirement assumes input at the nominal rate.
+
+Packet random cases
+~~~~~~~~~~~~~~~~~~~
+
+``igz_model.randcase`` also draws cases for the packet variant. Their plans,
+sky, register reads and testbench settings are drawn as in the stream cases,
+and they have as many slots, so a case simulates about as many cycles. The
+rows ``top_pkt_random_s1`` to ``top_pkt_random_s4`` draw from seeds 1 to 4,
+and ``make test VARIANT=pkt TEST=top_random SEED=n`` draws from ``n`` and runs
+it as test ``top_pkt_random``. Each case has four to ten of the faults below,
+30 slots or more apart:
+
+* a single loss, two adjacent losses, a swap, a displacement of 2 to 7
+  (within the window) or of 8 to 12 (beyond it), or a duplicate;
+* an injected frame that is dropped under one or two drop causes, or a valid
+  one whose number lies far below, just below, just above, one slide above or
+  far above the slot's own;
+* the slot's own frame dropped under one or two causes, which the window sees
+  as a loss;
+* a counter skip that the window or a slide absorbs, or a single stray far
+  above or below.
+
+Two to eight more dropped frames are injected between the other frames. The
+drop causes are a MAC error, a runt, a frame over 1,518 bytes, the EtherType,
+the IPv4 version or options, a fragment, the header checksum, the protocol,
+the destination address or port, the IPv4 or UDP length or a cut frame, and
+the payload header. A case may also have one large jump or source restart
+after the blanking of the plan change, idle gaps (shorter than the hold
+timeout when it is on), a burst of 3 to 8 frames, a reset within the first 25
+slots that may cut a frame on any beat boundary, ignored fields varied on a
+few frames, and random ``tkeep`` and ``tuser`` on the beats before the last.
+The hold timeout is on in four cases out of five. ``FE_TIMEOUT`` is then 0 to
+9 whole periods plus a phase that falls between the arrivals of the slot grid,
+so short timeouts turn reordering into loss and long ones leave it to the
+window.
+
+Two rules keep the model's data order and the RTL's cycle order in step. The
+plan change writes its registers over the 12 slots before the change and
+leaves only ``APPLY`` in the change slot, so no frame waits for register
+traffic. Every hold-timeout deadline of the model, with or without a fill,
+must lie at least 100 cycles from the last beat of every valid frame. A draw
+that breaks this rule is replaced by a new draw from the same seed, up to 20
+times, and the log names the draw that was kept. So is a draw that comes
+within four slots of ``PKT_FULL``, has a trigger miss its bound, or in which
+the watchdog reaches its fill limit before the last frame, because only an
+unfired cluster then decides whether it goes on (see *Reference model*). The
+source gaps of the testbench are left off, because arrivals that the model
+does not see would move against the deadlines. No counter is read in mid-case.
+The records, the trigger count and bounds, the register reads under traffic
+and the final counters are checked, and the testbench reset in mid-case
+replays the whole case as in the stream cases.
+
+These rules leave out a pause of the source longer than the hold timeout, and
+the redraws thin out slides caused by an early packet. After either, the
+deadlines run one period or more ahead of the source, and every later packet
+is dropped as late and replaced by a fill until the watchdog reaches its fill
+limit. This follows the interface's hold-timeout rule, and it is listed as a
+weakness in ``dv/tests/known_issues.txt``.
+
+We ran seeds 1 to 300 once, each as ``make test VARIANT=pkt TEST=top_random
+SEED=n`` runs it, and all 300 passed. The first draw was kept for 263 seeds,
+the second for 33 and the third for 4. Every drop cause, a resynchronization,
+a hold-timeout fill and a slide occurred in 98 cases or more. No record was
+expected in 107 cases, so records were compared in the other 193. An
+earlier version of the generator failed seed 33 with two extra timeout fills,
+in a case whose watchdog reached its fill limit mid-case. That was a fault of
+the generator and led to the last redraw rule above.
 
 Top-level tests of the packet variant
 -------------------------------------
@@ -790,19 +976,45 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_full``
      - 40 frames with no idle cycle and no plan: ``PKT_FULL`` between 4 and
        24, every number sent once (``NORM_IDLE_DROP`` exact)
+   * - ``pkt_count_wrap``
+     - sequence numbers crossing 2^48, a displacement of 4 held across the
+       wrap
+   * - ``pkt_resync_held``
+     - hold timeout off, ``RESYNC_RUN`` 2: a restart completes while three
+       packets wait behind a lost one, which is filled before them
+   * - ``pkt_dst_change``
+     - ``FE_DST_PORT`` and ``FE_DST_IP`` changed under traffic with the hold
+       timeout off: 6 and then 11 frames dropped as ``PKT_DST``, the window
+       slides over both gaps
+   * - ``pkt_null_keep``
+     - frames that end in a beat with no ``tkeep`` bit set (fault
+       ``null_last``), so every earlier beat counts eight bytes: valid at
+       90, 96 and 1,512 bytes, dropped at 56, 64, 88 and 1,520 bytes and
+       under a bad checksum and a MAC error
+   * - ``pkt_jumbo``
+     - frames of 1,519 bytes to 128 KiB whose length modulo a power of two
+       is that of a valid frame, each carrying the number expected next:
+       ``PKT_LENGTH`` for every one
+   * - ``pkt_reset_one_frame``
+     - as ``pkt_reset_mid_frame`` with a reset of one cycle
 
 The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
-search far enough to use up the slots, and ``arrival_restart``, which tests a
-rule of the stream watchdog. Three more rows run packet cases with bench
-options:
+search far enough to use up the slots, ``arrival_restart``, which tests a
+rule of the stream watchdog, ``stalled_spectrum``, whose stall inside a
+spectrum has no frame form, and ``count_wrap``, ``long_spectra`` and the
+three ``deadline_*`` cases. More rows run packet cases with bench options:
 
 * ``top_pkt_regs``: the register tests on the packet top;
 * ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in
   40% of cycles and AXI4-Lite waits of up to 3 cycles;
 * ``top_pkt_reset_mid_case``: ``pkt_loss_decim1`` with a reset in mid-case
-  and the sink ready in 60% of cycles.
+  and the sink ready in 60% of cycles;
+* ``top_pkt_reset_one_cycle``: ``pkt_loss_decim1`` with a reset of one
+  cycle, and ``top_pkt_sink_stall_reset`` and ``top_pkt_reset_pending`` as
+  in the stream variant;
+* ``top_pkt_plan_limits``, ``top_pkt_coef_reset`` and ``top_pkt_rw_race``.
 
 The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``), which *Front end and normalization* describes in its
@@ -817,18 +1029,24 @@ three sweeps, plan refusal causes, the sum over channels against a direct
 loop, every sequence rule, resynchronization runs, counter wrap, the watchdog
 deadline and its restart by every complete spectrum (also one that ends in the
 cycle of a fill), boxcars and the S/N arithmetic against floating point, the
-group update against a scalar copy of its formula at every age, with values
-clipped at three deviations either way, an entry held with every field
-unchanged when 1 to 32 of its 64 values pass the threshold, updated when none
-or more than 32 pass or while the age is below 2, decided per width and
-whatever the floor and the blanking, the requantization against ``NORM_GAIN
-(P - mean) / sigma``, the zero-DM table, clustering on hand-worked cases
-(join, merge, fired clusters, early close, release order, storm, queue drop),
-and whole-chain runs in which a clean pulse is found at its trial. For the
-packet front end it checks frames built with scapy against every drop cause,
-the reorder window and its slide, the hold-timeout deadlines (an arrival as
-``E``, a held packet, a swapped pair, a source 1% off the period, the stop at
-the fill limit) and resynchronization runs that wait for ``E`` to be overdue.
+group update against a scalar copy of its formula at every age, values beyond
+two deviations censored, the wider widths derived from width 1, an entry held
+when 1 to 32 of its 64 values lie three deviations above the mean (never
+before the eighth update, never four times in a row, whatever the floor and
+the blanking) and updated when none or more than 32 do, a group under the
+floor restarted, a plan apply restarting the statistics, the requantization
+against ``NORM_GAIN (P - mean) / sigma``, the zero-DM table, clustering on
+hand-worked cases (join, merge, fired clusters, early close, release order,
+storm, queue drop), and whole-chain runs in which a clean pulse is found at
+its trial. For the packet front end it checks frames built with scapy against
+every drop cause, the reorder window and its slide, the hold-timeout deadlines
+(an arrival as ``E``, a held packet, a swapped pair, a source 1% off the
+period, the stop at the fill limit) and resynchronization runs that wait for
+``E`` to be overdue.
+For the packet random cases it checks that every drawn fault is dropped under
+its own cause and a pair under the first cause in check order, that the
+ignored fields leave a frame valid, the constraints of 40 drawn cases, the
+spread plan writes and the record of deadlines and arrivals.
 
 Invariants
 ----------
@@ -909,10 +1127,22 @@ unit and follow one tracked entry where order matters.
        takes the number of a held packet, and every valid packet is taken or
        counted under exactly one drop cause
      - k-induction, depth 3
+   * - ``regs_cnt``
+     - ``igz_regs_cnt`` with 4-bit counters (one index unused) and with
+       32-bit counters, from any start state
+     - reset clears a counter, an event adds one below all ones and a
+       counter at all ones stays there, a clear leaves zero or, meeting an
+       event, one, and a read returns the value before that cycle's event
+     - PDR
 
 The window-4 job takes about six minutes. The environment of the window
 proofs and what they leave out are given in *Front end and normalization*,
 section *Verification*, and those of the buffer proof in *Dedispersion*.
+
+The concurrent twins of the counter job's properties sit in its harness. The
+unit row ``regs_cnt`` of the test list drives that harness with random
+events, resets, clears and reads for 40,000 cycles, so the twins also run in
+the simulator.
 
 Line and branch coverage
 ------------------------
@@ -985,6 +1215,47 @@ after the pulse end, at any trial. Every pulse must reach 0.80 of its ideal.
 The script lists each pulse under that and prints the mean and lowest ratio
 for every width.
 
+The target is measured on pulse seed 7, the script's default
+(``make test TEST=target3_snr``). To see how much margin the plan leaves on
+other skies, we also ran the script on pulse seeds 8 and 9
+(``PYTHONPATH=dv/model python3 -m igz_model snr-target --seed 8``, and
+``--seed 9``). These two runs are not part of the target or of CI.
+
+.. list-table:: Model S/N over the float matched filter, 200 pulses per seed
+   :header-rows: 1
+
+   * - pulse seed
+     - measured by
+     - at 0.80 or more
+     - lowest
+     - mean
+     - pulses under 0.80 (width, DM, ratio)
+   * - 7
+     - ``make test TEST=target3_snr``
+     - 200
+     - 0.801
+     - 0.902
+     - none
+   * - 8
+     - ``snr-target --seed 8``
+     - 195
+     - 0.792
+     - 0.898
+     - 12, 87, 0.792; 12, 139, 0.795; 11, 166, 0.797; 12, 135, 0.798;
+       13, 174, 0.799
+   * - 9
+     - ``snr-target --seed 9``
+     - 200
+     - 0.801
+     - 0.901
+     - none
+
+Every pulse under 0.80 has a width between the boxcars of 8 and 16. In the
+loss budget of the seed-8 run, the best boxcar on the unquantized data reaches
+0.87 to 0.91 of the ideal on average at widths 11 to 13, and 0.81 to 0.83
+after normalization and 4-bit requantization. The README lists these pulses
+as a known issue.
+
 RFI. At the test build (32 channels, 64 trials) we add on-off carriers of 3
 sigma in 8 channels and a broadband impulse of 5 sigma every 1,000 spectra.
 The plan leaves zero-DM subtraction off, so the carriers are left to SK and
@@ -1007,3 +1278,48 @@ script passes only when both variants meet both figures, so with
 The figures of the last run are kept in the results table of the README
 (section *Measured results*), and a target that is missed is entered in
 ``dv/tests/known_issues.txt``.
+
+Weakness runs
+-------------
+
+Three more model runs measure the weaknesses of the search plan that the
+README lists and that the *Iguazu-FRB interface specification* quotes in its
+section *Search plan*. They are measurements, not tests. They are not in
+``dv/tests/tests.txt``, never fail, and print one line per seed. Each runs
+seeds 1 to 3 in parallel on the test build with the recommended plan and
+takes a few minutes, so we run them niced.
+
+.. code-block:: sh
+
+   export PYTHONPATH=dv/model
+   nice python3 -m igz_model weakness --run gain-step       # --norm-shift 8 for the shorter baseline
+   nice python3 -m igz_model weakness --run weak-impulses
+   nice python3 -m igz_model weakness --run coloured-noise  # --seed sets other seeds
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - sky
+     - figure per seed
+   * - ``gain-step``
+     - noise of mean 64 and sigma 8, every channel doubled from spectrum
+       8,192 to the end at 16,384
+     - non-storm records after the step and in the 7,168 spectra before it,
+       the last one's distance from the step, widths
+   * - ``weak-impulses``
+     - the noise sky of the RFI target, 50,000 spectra after 1,024 of
+       settling, with impulses of 1.5, 2.0 and 2.5 sigma added every 1,000
+       spectra
+     - non-storm records after settling, each assigned to the impulse up to
+       215 spectra before it, with trials and widths
+   * - ``coloured-noise``
+     - the same sky without the added impulses, SK off
+     - deviation in force over the measured spread per width, and non-storm
+       records after settling
+
+The measured spread of a width is the RMS of the model's own boxcars about
+the reference in force, pooled over the 16 trials of a group and every end
+time after settling. The deviation in force is averaged over the same times.
+The model self-test ``test_weakness`` checks that over 3,000 spectra of white
+noise this ratio lies within 10% of one at every width and group.

@@ -11,8 +11,16 @@ rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
 rtl/igz_prx_parse.sv
+rtl/igz_fill_limit.sv
+rtl/igz_prx_slots.sv
+rtl/igz_prx_deadline.sv
+rtl/igz_prx_seq.sv
+rtl/igz_prx_release.sv
 rtl/igz_prx_win.sv
 rtl/igz_prx.sv
+rtl/igz_norm_decim.sv
+rtl/igz_norm_stats.sv
+rtl/igz_norm_quant.sv
 rtl/igz_norm.sv
 rtl/igz_rfi_sk.sv
 rtl/igz_rfi.sv
@@ -24,6 +32,8 @@ rtl/igz_snr_lane.sv
 rtl/igz_snr_scale.sv
 rtl/igz_snr_upd.sv
 rtl/igz_snr_out.sv
+rtl/igz_snr_plan.sv
+rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv

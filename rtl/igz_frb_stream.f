@@ -10,7 +10,11 @@ rtl/igz_regs_cnt.sv
 rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
+rtl/igz_fill_limit.sv
 rtl/igz_srx.sv
+rtl/igz_norm_decim.sv
+rtl/igz_norm_stats.sv
+rtl/igz_norm_quant.sv
 rtl/igz_norm.sv
 rtl/igz_rfi_sk.sv
 rtl/igz_rfi.sv
@@ -22,6 +26,8 @@ rtl/igz_snr_lane.sv
 rtl/igz_snr_scale.sv
 rtl/igz_snr_upd.sv
 rtl/igz_snr_out.sv
+rtl/igz_snr_plan.sv
+rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv

@@ -27,9 +27,30 @@ def main(argv=None):
     rfi.add_argument("--seed", type=int, default=11)
     rfi.add_argument("--no-packet", action="store_true", help="leave out the packet variant's part")
 
+    weak = sub.add_parser("weakness", help="measure a listed weakness of the search plan, never fails")
+    weak.add_argument("--run", required=True, choices=("gain-step", "weak-impulses", "coloured-noise"))
+    weak.add_argument("--seed", type=int, nargs="+", default=[1, 2, 3], help="one run per seed, in parallel")
+    weak.add_argument("--spectra", type=int, default=50000, help="spectra after settling, RFI sky runs")
+    weak.add_argument("--norm-shift", type=int, default=10, help="NORM_SHIFT of the plan")
+
     args = parser.parse_args(argv)
     if args.command == "gen":
         status = 0
+        if args.random is not None and args.variant == "pkt":
+            from .randcase import packet_case_builder
+
+            builder, draws = packet_case_builder(args.random, args.seed)
+            case = builder.case
+            meta = builder.write(args.out)
+            print(f"{case['name']}: case seed {args.random}, run seed {args.seed}, noise seed {case['seed']}, draw {draws}")
+            print(
+                f"{case['name']}: {meta['spectra']} spectra, {meta['records']} records, "
+                f"{meta['triggers']} triggers, drain {meta['drain']} -> {args.out}"
+            )
+            for warning in builder.warnings:
+                print(f"{case['name']}: warning: {warning}")
+                status = 1
+            return status
         if args.random is not None:
             from .randcase import random_case
 
@@ -60,6 +81,10 @@ def main(argv=None):
         from .targets import rfi_target
 
         return rfi_target(args.pulses, args.spectra, args.seed, packet=not args.no_packet)
+    if args.command == "weakness":
+        from .weakness import weakness
+
+        return weakness(args.run, args.seed, args.spectra, args.norm_shift)
     return 2
 
 

@@ -136,17 +136,22 @@ class CaseBuilder:
                 current = plan
         return current
 
-    def write_plan(self, ordinal, plan, previous):
+    def write_plan(self, ordinal, plan, previous, spread=None):
+        """Shadow writes and APPLY at ordinal, or the shadow writes spread evenly over the ordinals given."""
+        shadow = []
         words = coef_words(self.coef_float(plan))
         old_words = None if previous is None else coef_words(self.coef_float(previous))
         for channel, word in enumerate(words):
             if old_words is None or old_words[channel] != word:
-                self.regops.append(RegOp(ordinal, "W", P.REG_COEF_BASE + 4 * channel, int(word)))
+                shadow.append((P.REG_COEF_BASE + 4 * channel, int(word)))
         new_regs = plan_registers(plan, self.nchan)
         old_regs = None if previous is None else dict(plan_registers(previous, self.nchan))
         for addr, data in new_regs:
             if old_regs is None or old_regs.get(addr) != data:
-                self.regops.append(RegOp(ordinal, "W", addr, data))
+                shadow.append((addr, data))
+        for index, (addr, data) in enumerate(shadow):
+            where = spread[index * len(spread) // len(shadow)] if spread else ordinal
+            self.regops.append(RegOp(where, "W", addr, data))
         self.regops.append(RegOp(ordinal, "W", P.REG_CTRL, P.CTRL_APPLY))
 
     # SKY
@@ -263,16 +268,21 @@ class CaseBuilder:
         nbeats = self.nchan // 8
         timing = self.case.get("timing", {})
         beat_idle = timing.get("beat_idle", 0)
+        stalls = {stall["at"]: stall["idle"] for stall in timing.get("stalls", [])}
         out = []
         ends = []
         cycle = -1
         for index, (count, row, nbeat, start) in enumerate(
             zip(self.schedule.counts, self.schedule.rows, self.schedule.beats, self.schedule.starts)
         ):
+            stall = stalls.get(self.schedule.positions[index], 0) if start is not None else 0
             if start is None or start <= cycle + 1:
                 start = cycle + 1 + nbeats
             idle_first = start - cycle - 1
             spectrum = beats_of(self.sky.powers(row), count, nbeats, nbeat, idle_first, beat_idle, self.rng)
+            if stall and len(spectrum) > 1:
+                idle, last, tuser, word = spectrum[-1]
+                spectrum[-1] = (idle + stall, last, tuser, word)
             for beat in spectrum:
                 cycle += 1 + beat[0]
             out.extend(spectrum)
@@ -301,7 +311,11 @@ class CaseBuilder:
             self.write_plan(-1, self.plans[0][1], None)
         for index in range(1, len(self.plans)):
             after, plan = self.plans[index]
-            self.write_plan(self.ordinal_after_slot(after), plan, self.plans[index - 1][1])
+            # Without a first plan the registers still hold their reset values
+            previous = None if index == 1 and self.case.get("no_plan") else self.plans[index - 1][1]
+            slots = range(after - self.case["plans"][index - 1].get("spread", 0), after)
+            spread = [self.ordinal_after_slot(slot) for slot in slots]
+            self.write_plan(self.ordinal_after_slot(after), plan, previous, spread)
         for item in self.case.get("writes", []):
             addr = P.__dict__["REG_" + item["reg"]] if isinstance(item["reg"], str) else item["reg"]
             self.regops.append(RegOp(self.ordinal_after_slot(item["after"]), "W", addr, item["data"]))
@@ -330,6 +344,8 @@ class CaseBuilder:
                 if key not in counter_runs:
                     counter_runs[key] = self.counters_before(index)
                 value = counter_runs[key].get((op.addr - P.REG_CNT_BASE) >> 2, 0)
+            elif P.REG_DEAD_BASE <= op.addr < P.REG_SKFLAG_BASE + 32:
+                value = self.channel_word_before(index, op.addr)
             else:
                 value = self.register_before(index, op.addr)
             op.data = value & op.mask
@@ -348,6 +364,21 @@ class CaseBuilder:
         writes = [op for op in self.regops[:index] if op.kind == "W"]
         result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1))
         return result.counters
+
+    def channel_word_before(self, index, addr):
+        """A word of DEAD or SKFLAG after the spectra that come before regops[index]."""
+        spectra = max(self.regops[index].ord, 0)
+        beats = []
+        for beat in self.beats:
+            if spectra == 0:
+                break
+            beats.append(beat)
+            spectra -= beat[1]
+        writes = [op for op in self.regops[:index] if op.kind == "W"]
+        result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), variant=self.variant)
+        flags = result.dead if addr < P.REG_SKFLAG_BASE else result.sk_flag
+        word = (addr & 0x1F) >> 2
+        return sum(1 << bit for bit in range(32) if 32 * word + bit < self.nchan and flags[32 * word + bit])
 
     def register_before(self, index, addr):
         """Contents of a register written only by the case, as the writes before regops[index] left it."""
@@ -423,6 +454,7 @@ class CaseBuilder:
         )
         if self.variant == "pkt":
             self.check_slots()
+            self.check_deadlines()
         return self.result
 
     def check_slots(self):
@@ -439,6 +471,36 @@ class CaseBuilder:
         peak = self.result.front_end.slots.peak
         if peak > SLOT_MARGIN:
             self.warnings.append(f"{peak} of {SLOTS} slots in use at the peak, too near PKT_FULL")
+
+    def check_deadlines(self):
+        """A warning where a hold-timeout deadline comes nearer to a frame's last beat than the case allows.
+
+        The DUT decides a frame a fixed few cycles after its last beat, so the
+        order of the two is certain only with a margin between them. Checked
+        are the deadline pending at each valid frame and the one it leaves,
+        and every deadline reached against the frames on either side.
+        """
+        margin = self.case.get("deadline_margin")
+        if not margin:
+            return
+        front_end = self.result.front_end
+        ends = sorted(end for end, _ in front_end.arrivals)
+        near = []
+        for end, pending in front_end.arrivals:
+            near += [(deadline, end) for deadline in pending if deadline is not None]
+        for deadline in front_end.deadlines:
+            at = np.searchsorted(ends, deadline)
+            near += [(deadline, ends[k]) for k in (at - 1, at) if 0 <= k < len(ends)]
+        for deadline, end in near:
+            if abs(deadline - end) < margin:
+                self.warnings.append(f"deadline at cycle {deadline} is {abs(deadline - end)} cycles from a frame end")
+                return
+
+        # The clusterer of the DUT lags the model's by up to a sweep, so the
+        # model cannot tell how long an unfired cluster keeps the watchdog going
+        early = [cycle for cycle in front_end.cluster_decisions if cycle < self.ends[-1]]
+        if early:
+            self.warnings.append(f"the watchdog reaches its fill limit at cycle {early[0]}, before the last frame")
 
     def trigger_lines(self):
         result = self.result
@@ -463,7 +525,7 @@ class CaseBuilder:
 
     def nominal_end(self, count):
         """Cycle in which the spectrum numbered count was due to end, for a case without jumps."""
-        row = count - self.case.get("first_count", 1000)
+        row = (count - self.case.get("first_count", 1000)) & P.COUNT_MASK
         beats = -(-(HEADER_BYTES + self.nchan) // 8) if self.variant == "pkt" else self.nchan // 8
         return self.slot_starts[row] + beats - 1
 

@@ -105,7 +105,7 @@ def build_frame(powers, seq, nchan, link, impair=None):
     ether = Ether(dst=link.dst_mac, src=link.src_mac, type=impair.get("ethertype", ETHERTYPE_IPV4))
     frame = ether / IP(**ip_fields) / UDP(**udp_fields) / Raw(payload)
     if impair.get("bad_csum"):
-        correct = Ether(bytes(frame))[IP].chksum
+        correct = IP(bytes(frame[IP])).chksum  # IP parsed alone, as the EtherType may be another
         ip_fields["chksum"] = correct ^ 0x0100
         frame = ether / IP(**ip_fields) / UDP(**udp_fields) / Raw(payload)
     data = bytes(frame)
@@ -123,12 +123,13 @@ def build_frame(powers, seq, nchan, link, impair=None):
     return data, int(bool(impair.get("mac_err")))
 
 
-def frame_beats(data, tuser, idle_first, beat_idle, rng, noise=False):
+def frame_beats(data, tuser, idle_first, beat_idle, rng, noise=False, null_last=False):
     """Beats (idle, tlast, tuser, tkeep, tdata) of one frame.
 
     Bytes past the end of the frame on the last beat are random, and with
     noise set so are tkeep and tuser of the other beats, which the input
-    ignores.
+    ignores. With null_last the frame ends in an extra beat with no tkeep
+    bit set, so its length becomes eight bytes for every beat before it.
     """
     nbeats = max(1, -(-len(data) // BEAT_BYTES))
     out = []
@@ -151,6 +152,10 @@ def frame_beats(data, tuser, idle_first, beat_idle, rng, noise=False):
         else:
             idle = int(rng.integers(0, beat_idle + 1)) if beat_idle else 0
         out.append((idle, int(last), user, keep, word))
+    if null_last:
+        idle, _, _, _, word = out[-1]
+        out[-1] = (idle, 0, 0, 0xFF, word)
+        out.append((0, 1, tuser, 0, int(rng.integers(0, 1 << 63))))
     return out
 
 
@@ -286,6 +291,9 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots = SlotUse(nchan)
         self.slot_limit = slot_limit
         self.search = None
+        self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
+        self.deadlines = []  # cycles of the deadlines reached, fill made or not
+        self.cluster_decisions = []  # deadlines at which only an unfired cluster allows a fill
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -302,11 +310,14 @@ class PacketFrontEnd(StreamFrontEnd):
         self.search = search
         self.now = max(self.now, item.end)
         self.counters.add("PKT_FRAMES")
+        before = self.next_deadline()
         cause, seq, powers = check_frame(item, self.nchan, self.cfg)
         if cause is not None:
             self.counters.add(cause)
             return []
-        return self._sequence(item, seq, powers)
+        out = self._sequence(item, seq, powers)
+        self.arrivals.append((item.end, (before, self.next_deadline())))
+        return out
 
     def _slot_free(self, item):
         in_use = self.slots.in_use(item.claim, len(self.held))
@@ -441,8 +452,12 @@ class PacketFrontEnd(StreamFrontEnd):
         cycle = self.due + self.cfg.timeout
         if cycle < self.now:
             raise RuntimeError(f"hold-timeout deadline {cycle} passed unseen before cycle {self.now}")
+        self.deadlines.append(cycle)
         if self.run_next is not None:
             self.run_overdue = True
+        plan = search.active_plan() if search is not None else None
+        if plan is not None and self.watchdog_fills >= max(self.cfg.gap_fill_max, plan.decim * (plan.clus_w + 8)):
+            self.cluster_decisions.append(cycle)
         if not self._may_fill(search):
             self.watchdog_stopped = True
             return None
@@ -454,6 +469,7 @@ class PacketFrontEnd(StreamFrontEnd):
 
 # CASE FRAMES
 FAULT_KEYS = {
+    "null_last",
     "mac_err",
     "ethertype",
     "ip_version",
@@ -562,7 +578,9 @@ def packet_beats(builder):
         if start is None:
             start = cycle + 1 + sched.gaps[index]
         start = max(start, cycle + 1)
-        frame = frame_beats(data, tuser, start - cycle - 1, beat_idle, builder.rng, noise or fault.get("noise"))
+        frame = frame_beats(
+            data, tuser, start - cycle - 1, beat_idle, builder.rng, noise or fault.get("noise"), fault.get("null_last", False)
+        )
         firsts.append(len(beats))
         for beat in frame:
             cycle += 1 + beat[0]

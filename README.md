@@ -92,10 +92,10 @@ The unit notes in `doc/` give the arithmetic of each stage,
 |---|---|
 | `make test VARIANT=stream` | unit and top-level tests of the stream top and the target measurements; `VARIANT=pkt` for the packet top, `VARIANT=stream,pkt` for both |
 | `make test TEST=name SEED=n` | one test with seed `n` for the bench's timing, the simulator and the case noise |
-| `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n` |
+| `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n`, of the packet top with `VARIANT=pkt` |
 | `make lint VARIANT=...` | Verilator `-Wall` and slang on the full, layout and test builds |
 | `make elab VARIANT=...` | elaboration refusing latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4 |
+| `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4, counter saturation and clear |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes each) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
@@ -137,27 +137,39 @@ KLayout DRC and LVS and power analysis have not been run.
 
 - The search plan's S/N margin is thin: the lowest of the 200 pulses is at
   0.801, a width-3 pulse whose best power-of-two boxcar alone reaches 0.832.
+- On pulse seed 8 of the S/N script
+  (`PYTHONPATH=dv/model python3 -m igz_model snr-target --seed 8`), 5 of 200
+  pulses fall under 0.80 of the float matched filter: width 12 at DM 87
+  (0.792), width 12 at DM 139 (0.795), width 11 at DM 166 (0.797), width 12
+  at DM 135 (0.798) and width 13 at DM 174 (0.799).
+- On pulse seed 9 (same command, `--seed 9`) no pulse falls under 0.80, and
+  the lowest, a width-12 pulse, is at 0.801.
 - With the search plan's long normalization baseline (1,024 spectra), a gain
-  step of two on every channel gave 16 to 23 false candidates on three seeds
-  of the test build. The plan guidance tells the host to apply the plan again
-  after a known gain change, which restarts the statistics.
+  step of two on every channel gave 8 to 10 false candidates on seeds 1 to 3
+  of the test build, all within 2,300 spectra of the step and most at width
+  16 (`PYTHONPATH=dv/model python3 -m igz_model weakness --run gain-step`).
+  An earlier run, whose script was not kept, had given 16 to 23. The plan
+  guidance tells the host to apply the plan again after a known gain change,
+  which restarts the statistics.
 - The search plan turns zero-DM subtraction off, so broadband impulses
   between about 1.5 sigma per channel and the impulse threshold pass as
-  candidates at the lowest trials (97 false candidates when such impulses
-  were added to the RFI noise run of the model). A site with such RFI turns
-  zero-DM on at the cost of trials 0 to 3.
+  candidates at trial 0. Impulses of 1.5, 2.0 and 2.5 sigma added every
+  1,000 spectra to the RFI sky gave 102 to 110 false candidates over 50,000
+  spectra on seeds 1 to 3 (same command, `--run weak-impulses`), where an
+  earlier run, whose script was not kept, had given 97. A site with such RFI
+  turns zero-DM on at the cost of trials 0 to 3.
 - Widths 2 to 16 take their noise from width 1 on the assumption of noise
-  that is white in time. With SK off and CW left in, the model read the
-  noise of widths 4 and 8 about 11% low (no false candidates in that run).
-  This figure comes from a model run before the final arithmetic and was not
-  repeated.
+  that is white in time. With SK off and the carriers of the RFI sky left in,
+  the derived deviation was 12 to 13% under the measured spread at widths 4
+  and 8, 6% under at width 2 and 8 to 11% over at width 16, with no false
+  candidate over 50,000 spectra on seeds 1 to 3 (same command,
+  `--run coloured-noise`). A run before the final arithmetic, whose script
+  was not kept, had read widths 4 and 8 about 11% low.
 - One planted fault (an SK test that may start three cycles early) is waived,
   because it moves only cycle timing that no document fixes.
 - If the held records of the clusterer span more than half the 32-bit sample
   time circle, the wrap-safe order is no longer consistent. That needs a storm
   of more than 2^31 samples.
-- The packet window's watchdog repeats the fill-limit logic of the stream
-  front end instead of sharing one module.
 - The reorder-window proof at window 4 takes about six minutes of the formal
   run.
 - Hold repair still inserts about 13,000 buffers in each layout build. The
