@@ -101,7 +101,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 10 to 20 minutes on 8 cores) |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 26 and 30 minutes for the two variants run side by side with `JOBS=4`) |
 | `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
@@ -124,10 +124,10 @@ The tools behind these targets, their versions and commands are in `tools/`
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.5% branches (`igz_prx_parse` 100% and 100%, `igz_prx_win` 100% and 97.7%) | `make coverage` |
 | planted faults caught | 30, at most two waived | 34 rows: 27 caught, 6 proved equivalent, 1 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.693 / +3.799 ns, hold +0.224 / +0.115 ns, 0 DRC, 0 unrouted, 234,411 cells, 17 macros, 53% utilization; packet: setup +1.698 / +3.855 ns, hold +0.092 / +0.076 ns, 0 DRC, 0 unrouted, 238,524 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.265 / +3.437 ns, hold +0.205 / +0.097 ns, 0 DRC, 0 unrouted, 224,703 cells, 17 macros, 52% utilization; packet: setup +1.824 / +3.839 ns, hold +0.035 / +0.018 ns, 0 DRC, 0 unrouted, 238,985 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 12,974, packet 13,534; without them: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout, measured before clock gates became the default: stream 0.12 ns to spare, 317,864 cells, 55,240 flops; packet 0.23 ns to spare, 309,666 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 13,337, packet 13,282; without them, on the RTL before the last unit splits: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.06 ns to spare, 222,700 cells, 55,241 flops, 48 macros; packet 0.10 ns to spare, 222,762 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement.
@@ -177,11 +177,12 @@ KLayout DRC and LVS and power analysis have not been run.
   into clock gates (`sg13g2_lgcp_1`), which took the count down from about
   34,000. The report of the paths before repair
   (`build/pnr/<variant>/4_hold_before_repair.txt`) shows where the rest go.
-  About 6,700 endpoints are register-to-register stages with no logic
-  between, and 2,600 to 3,900 are port inputs and the reset, which need padding
-  because the clock tree's delay differs by about 1 ns between the corners
-  and one minimum input delay cannot match both. The gates also double the
-  clock buffers of the packet layout (15,092 against 7,572).
-- Fast-corner hold slack of both layouts (+0.115 ns stream, +0.076 ns
+  About 6,400 to 6,800 endpoints are register-to-register stages with no
+  logic between, and 3,600 to 4,200 are port inputs and the reset, which need
+  padding because the clock tree's delay differs by about 1 ns between the
+  corners and one minimum input delay cannot match both. The clock trees of
+  the gated layouts have 8,559 (stream) and 17,410 (packet) buffers, against
+  12,508 and 7,572 in the last layouts without gates.
+- Fast-corner hold slack of both layouts (+0.097 ns stream, +0.018 ns
   packet) is under the flow's 0.2 ns margin, though not negative. The packet
-  layout's slow-corner hold slack (+0.092 ns) is also under it.
+  layout's slow-corner hold slack (+0.035 ns) is also under it.
