@@ -139,6 +139,31 @@ def blank_slots(plan, delay):
     return (delay + 16 + 4 * plan["snr_warm"] + 12) * plan["decim"]
 
 
+def draw_pulses(draw, slots, plans, delays, change_at, blanked, clear_of, taken):
+    """Three to eight pulses whose sweeps stay clear of the blanked spans, each slot added to taken."""
+    pulses = []
+    for _ in range(draw.int(3, 8)):
+        for _ in range(20):
+            slot = draw.int(60, slots - 60)
+            index = 0 if slot < change_at else 1
+            current, delay = plans[index], delays[index]
+            width = draw.pick([1, 1, 2, 2, 3, 4, 5, 6, 8, 10, 12, 16])
+            first = slot - (delay + width) * current["decim"]
+            last = slot + 8 * current["decim"]
+            if clear_of(slot, 12) and all(last < begin or first > end for begin, end in blanked):
+                taken.append(slot)
+                pulses.append(
+                    {
+                        "at": slot,
+                        "trial": draw.int(current["ndm"] // 3, current["ndm"] - 1),
+                        "width": width,
+                        "snr": draw.real(12.0, 45.0, 1),
+                    }
+                )
+                break
+    return pulses
+
+
 def random_case(seed):
     draw = Draw(seed)
     decim = draw.pick([1, 1, 1, 2, 2, 3, 4, 5, 6, 8])
@@ -239,25 +264,7 @@ def random_case(seed):
     if jump_at is not None:
         current, delay = (plan, delays[0]) if jump_at < change_at else (second, delays[1])
         blanked.append((jump_at, jump_at + blank_slots(current, delay)))
-    pulses = []
-    for _ in range(draw.int(3, 8)):
-        for _ in range(20):
-            slot = draw.int(60, slots - 60)
-            current, delay = (plan, delays[0]) if slot < change_at else (second, delays[1])
-            width = draw.pick([1, 1, 2, 2, 3, 4, 5, 6, 8, 10, 12, 16])
-            first = slot - (delay + width) * current["decim"]
-            last = slot + 8 * current["decim"]
-            if clear_of(slot, 12) and all(last < start or first > end for start, end in blanked):
-                reserved.append(slot)
-                pulses.append(
-                    {
-                        "at": slot,
-                        "trial": draw.int(current["ndm"] // 3, current["ndm"] - 1),
-                        "width": width,
-                        "snr": draw.real(12.0, 45.0, 1),
-                    }
-                )
-                break
+    pulses = draw_pulses(draw, slots, (plan, second), delays, change_at, blanked, clear_of, reserved)
 
     rfi = {}
     if draw.chance(0.4):
@@ -562,25 +569,7 @@ def random_packet_case(seed, attempt=0):
         current, delay = (plan, delays[0]) if renumber_at < change_at else (second, delays[1])
         wait = timeout // period + fe["resync_run"] + 2
         blanked.append((renumber_at, renumber_at + wait + blank_slots(current, delay)))
-    pulses = []
-    for _ in range(draw.int(3, 8)):
-        for _ in range(20):
-            slot = draw.int(60, slots - 60)
-            current, delay = (plan, delays[0]) if slot < change_at else (second, delays[1])
-            width = draw.pick([1, 1, 2, 2, 3, 4, 5, 6, 8, 10, 12, 16])
-            first = slot - (delay + width) * current["decim"]
-            last = slot + 8 * current["decim"]
-            if clear_of(slot, 12) and all(last < begin or first > end for begin, end in blanked):
-                pulse_slots.append(slot)
-                pulses.append(
-                    {
-                        "at": slot,
-                        "trial": draw.int(current["ndm"] // 3, current["ndm"] - 1),
-                        "width": width,
-                        "snr": draw.real(12.0, 45.0, 1),
-                    }
-                )
-                break
+    pulses = draw_pulses(draw, slots, (plan, second), delays, change_at, blanked, clear_of, pulse_slots)
 
     # Packet faults, each well away from the others and the plan change
     outages = []
