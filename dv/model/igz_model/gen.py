@@ -350,32 +350,27 @@ class CaseBuilder:
                 value = self.register_before(index, op.addr)
             op.data = value & op.mask
 
+    def run_before(self, index, **options):
+        """The model over the spectra and writes that come before regops[index]."""
+        spectra = max(self.regops[index].ord, 0)
+        beats = []
+        for beat in self.beats:
+            if spectra == 0:
+                break
+            beats.append(beat)
+            spectra -= beat[1]
+        writes = [op for op in self.regops[:index] if op.kind == "W"]
+        return run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), **options)
+
     def counters_before(self, index):
         """Counters after the spectra and writes that come before regops[index]."""
         if self.variant != "stream":
             raise ValueError("counter reads with model values need the stream input")
-        spectra = max(self.regops[index].ord, 0)
-        beats = []
-        for beat in self.beats:
-            if spectra == 0:
-                break
-            beats.append(beat)
-            spectra -= beat[1]
-        writes = [op for op in self.regops[:index] if op.kind == "W"]
-        result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1))
-        return result.counters
+        return self.run_before(index).counters
 
     def channel_word_before(self, index, addr):
         """A word of DEAD or SKFLAG after the spectra that come before regops[index]."""
-        spectra = max(self.regops[index].ord, 0)
-        beats = []
-        for beat in self.beats:
-            if spectra == 0:
-                break
-            beats.append(beat)
-            spectra -= beat[1]
-        writes = [op for op in self.regops[:index] if op.kind == "W"]
-        result = run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), variant=self.variant)
+        result = self.run_before(index, variant=self.variant)
         flags = result.dead if addr < P.REG_SKFLAG_BASE else result.sk_flag
         word = (addr & 0x1F) >> 2
         return sum(1 << bit for bit in range(32) if 32 * word + bit < self.nchan and flags[32 * word + bit])
