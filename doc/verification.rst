@@ -1159,6 +1159,16 @@ unit row ``regs_cnt`` of the test list drives that harness with random
 events, resets, clears and reads for 40,000 cycles, so the twins also run in
 the simulator.
 
+When ``igz_prx_win``, ``igz_norm`` and ``igz_snr`` were split into modules of
+their own, and the fill-limit logic of ``igz_srx`` and the packet window
+became one module, each changed unit was proved equivalent at its ports to
+its form before the split with eqy, at the test and layout builds, every
+partition by induction of depth 5 or by PDR. The RAMs were compared as their
+behavioural models and the assertion blocks were left out. ``igz_srx`` was
+proved from a reset, because its fill limit register is no longer reset. This
+was a one-time check against the earlier source, so its jobs are not kept in
+the tree.
+
 Line and branch coverage
 ------------------------
 
