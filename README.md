@@ -8,6 +8,8 @@ clusters the detections and raises a fixed-latency trigger. Candidates leave
 as two-beat records on a 64-bit AXI4-Stream, and a host programs the search
 plan over AXI4-Lite. The block ships with a stream input and a packet input.
 
+This is release 1.0 of the single-beam block, in both variants.
+
 ```
  spectra (AXI4-Stream, 64-bit)        Ethernet/IPv4/UDP frames (AXI4-Stream, 64-bit)
         |                                     |
@@ -71,6 +73,9 @@ ports differ only in the input stream.
   delay, 64 counters and an interrupt. Every ready output comes from a
   register that is low in reset and the cycle after it. The C header is
   `sw/igz_regs.h`.
+- Synthesis turns register enables into the kit's clock gates, which saves
+  the switching of registers that hold their value and most of the hold
+  padding.
 
 The ports, registers, record and payload formats are specified in
 `doc/interface.rst`, which also gives the search plan a host should load.
@@ -97,7 +102,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make elab VARIANT=...` | elaboration refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4, counter saturation and clear |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
-| `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes each) |
+| `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes to over an hour each) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
@@ -108,8 +113,8 @@ Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
 known issues in `dv/tests/known_issues.txt`. A listed known issue still runs,
 and its failure is reported without failing the run. CI runs `.ci/run`,
 which installs the Python packages of `dv/requirements.txt` and runs lint and
-elab of both tops, formal, the tests of both variants, mutants and coverage.
-The tools behind these targets, their versions and commands are in `tools/`
+elab of both tops, formal, the tests of both variants, mutants and coverage,
+in 43 minutes on 8 cores. The tools behind these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
 ## Measured results
@@ -122,7 +127,7 @@ The tools behind these targets, their versions and commands are in `tools/`
 | S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | 200 of 200, lowest 0.801, mean 0.902 | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
-| line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.5% branches (`igz_prx_parse` 100% and 100%, `igz_prx_win` 100% and 97.7%) | `make coverage` |
+| line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.6% branches (the packet window's units `igz_prx_slots`, `igz_prx_seq`, `igz_prx_deadline` and `igz_prx_release` 100% of lines, 95.9% to 100% of branches) | `make coverage` |
 | planted faults caught | 30, at most two waived | 34 rows: 27 caught, 6 proved equivalent, 1 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.265 / +3.437 ns, hold +0.205 / +0.097 ns, 0 DRC, 0 unrouted, 224,703 cells, 17 macros, 52% utilization; packet: setup +1.824 / +3.839 ns, hold +0.035 / +0.018 ns, 0 DRC, 0 unrouted, 238,985 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
@@ -130,11 +135,35 @@ The tools behind these targets, their versions and commands are in `tools/`
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.06 ns to spare, 222,700 cells, 55,241 flops, 48 macros; packet 0.10 ns to spare, 222,762 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
-The synthesis figure of the full build is an estimate before placement.
+The synthesis figure of the full build is an estimate before placement. With
+ideal clocks and wires by fan-out alone, before the estimate buffers the nets
+of fan-out 64 that synthesis leaves to the layout, the same runs report a
+worst slack of -6.48 ns (stream) and -5.97 ns (packet). The full build has
+not been placed.
 KLayout DRC and LVS and power analysis have not been run.
 
 ## Known issues
 
+None of the issues below corrupts a record or hangs the block within the
+specification's limits. One of them loses real spectra after a fault of the
+packet source, and the clusterer's order limit needs a storm of more than
+2^31 samples.
+
+- After a pause of the packet source longer than `FE_TIMEOUT`, with its
+  numbering unchanged, or after a slide set off by one early packet with
+  `FE_TIMEOUT` under `FE_PERIOD`, the hold deadlines run a period or more
+  ahead of the source. Every later packet is then dropped as late and
+  replaced by a flagged fill until the watchdog stops at its fill limit
+  (`DECIM x (W + 8)` spectra or more, 95 to 180 fills in the random case
+  that showed it), after which a resynchronization restores the input. The
+  model and the RTL both follow the interface here. The stream input does
+  not lock this way, because any arrival restarts its watchdog interval.
+- After the input stops, the watchdog's zero-power fills can give width-16
+  hits at the edge from data to fills. One random case, with a dead channel
+  under zero-DM subtraction, raised `o_trig` for such a cluster (its record
+  carries `FILL`) and kept the watchdog filling past `DECIM x (W + 8)` while
+  the cluster was open. Model and RTL agree, and the random cases now turn
+  the watchdog off after their last spectrum.
 - The search plan's S/N margin is thin: the lowest of the 200 pulses is at
   0.801, a width-3 pulse whose best power-of-two boxcar alone reaches 0.832.
 - On pulse seed 8 of the S/N script
@@ -171,7 +200,19 @@ KLayout DRC and LVS and power analysis have not been run.
   time circle, the wrap-safe order is no longer consistent. That needs a storm
   of more than 2^31 samples.
 - The reorder-window proof at window 4 takes about six minutes of the formal
-  run.
+  run on an idle machine (48 minutes on a loaded one), and the equivalence
+  proof of planted fault 29 in `make mutant-proofs` took 70 minutes.
+- The assertion `a_load_zero_fv` of the packet hold timeout checks settings
+  registers that are not reset, so it fires for a cycle after a power-up reset
+  shorter than four cycles. A fill decision needs them only once the hold
+  timeout is on and a first packet has set `E`, which takes longer than that
+  (this was found by reading the logic and one random bench run, and no test
+  drives such a reset from unknown values).
+- In the random cases the settle reads before a counter clear do not alone
+  outlast the pipeline, although the test plan says they do. A case drawn
+  from seed 105, stripped of its short and long spectra and of its counter
+  reads, read `NORM_SPECTRA` one high after the clear. The counter reads that
+  follow the settle reads give the margin in the drawn cases.
 - Hold repair still inserts about 13,000 buffers in each layout build. The
   kit has no flip-flop with an enable, so synthesis turns register enables
   into clock gates (`sg13g2_lgcp_1`), which took the count down from about
