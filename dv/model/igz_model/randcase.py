@@ -164,6 +164,24 @@ def draw_pulses(draw, slots, plans, delays, change_at, blanked, clear_of, taken)
     return pulses
 
 
+def draw_sky(draw, slots):
+    """CW and impulses, each present in two cases of five, and a dead channel in three of ten."""
+    rfi = {}
+    if draw.chance(0.4):
+        rfi["cw"] = {
+            "channels": draw.sample(list(range(NCHAN)), draw.int(1, 6)),
+            "amplitude": draw.real(1.0, 4.0, 2),
+            "period": draw.int(4, 32),
+            "duty": draw.real(0.2, 0.8, 2),
+        }
+    if draw.chance(0.4):
+        rfi["impulses"] = {"every": draw.int(60, 400), "amplitude": draw.real(2.0, 8.0, 2), "offset": draw.int(0, 59)}
+    dead = []
+    if draw.chance(0.3):
+        dead.append({"channel": draw.int(0, NCHAN - 1), "from": draw.int(50, slots - 50)})
+    return rfi, dead
+
+
 def random_case(seed):
     draw = Draw(seed)
     decim = draw.pick([1, 1, 1, 2, 2, 3, 4, 5, 6, 8])
@@ -266,20 +284,7 @@ def random_case(seed):
         blanked.append((jump_at, jump_at + blank_slots(current, delay)))
     pulses = draw_pulses(draw, slots, (plan, second), delays, change_at, blanked, clear_of, reserved)
 
-    rfi = {}
-    if draw.chance(0.4):
-        rfi["cw"] = {
-            "channels": draw.sample(list(range(NCHAN)), draw.int(1, 6)),
-            "amplitude": draw.real(1.0, 4.0, 2),
-            "period": draw.int(4, 32),
-            "duty": draw.real(0.2, 0.8, 2),
-        }
-    if draw.chance(0.4):
-        rfi["impulses"] = {"every": draw.int(60, 400), "amplitude": draw.real(2.0, 8.0, 2), "offset": draw.int(0, 59)}
-
-    dead = []
-    if draw.chance(0.3):
-        dead.append({"channel": draw.int(0, NCHAN - 1), "from": draw.int(50, slots - 50)})
+    rfi, dead = draw_sky(draw, slots)
 
     # Register traffic: reads of stable registers under traffic, and at each
     # quiet point the counters and STATUS, with a counter clear at one of them
@@ -643,19 +648,7 @@ def random_packet_case(seed, attempt=0):
     timing["outages"] = outages
     timing["gaps"] = [{"at": slot, "idle": idle} for slot, idle in sorted(gaps.items())]
 
-    rfi = {}
-    if draw.chance(0.4):
-        rfi["cw"] = {
-            "channels": draw.sample(list(range(NCHAN)), draw.int(1, 6)),
-            "amplitude": draw.real(1.0, 4.0, 2),
-            "period": draw.int(4, 32),
-            "duty": draw.real(0.2, 0.8, 2),
-        }
-    if draw.chance(0.4):
-        rfi["impulses"] = {"every": draw.int(60, 400), "amplitude": draw.real(2.0, 8.0, 2), "offset": draw.int(0, 59)}
-    dead = []
-    if draw.chance(0.3):
-        dead.append({"channel": draw.int(0, NCHAN - 1), "from": draw.int(50, slots - 50)})
+    rfi, dead = draw_sky(draw, slots)
 
     # Reads of registers that only the case writes, in slots where the source
     # idles long enough that no frame waits for them
