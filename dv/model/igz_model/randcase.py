@@ -182,8 +182,8 @@ def draw_sky(draw, slots):
     return rfi, dead
 
 
-def random_case(seed):
-    draw = Draw(seed)
+def draw_frame(draw):
+    """The plan and its change, the case length, the largest delay, the period and the bus delay."""
     decim = draw.pick([1, 1, 1, 2, 2, 3, 4, 5, 6, 8])
     plan = random_plan(draw, decim)
     change = changed_fields(draw, plan)
@@ -196,11 +196,17 @@ def random_case(seed):
     max_delay = draw.int(8, max(12, 96 // decim_most))
     period = draw.int(350, 600)
     axil_delay = draw.int(0, 3)
+    return plan, change, second, slots, max_delay, period, axil_delay
+
+
+def random_case(seed):
+    draw = Draw(seed)
+    plan, change, second, slots, max_delay, period, axil_delay = draw_frame(draw)
     access = ACCESS_CYCLES + axil_delay
 
     # Slots reserved for the plan change and the quiet points
     change_at = draw.int(int(0.35 * slots), int(0.5 * slots))
-    quiet = [draw.int(100, change_at - 40), draw.int(change_at + 40 + 8 * decim_most, slots - 90)]
+    quiet = [draw.int(100, change_at - 40), draw.int(change_at + 40 + 8 * max(plan["decim"], second["decim"]), slots - 90)]
     reserved = [change_at] + quiet
 
     settle = [settle_reads(plan["ndm"]), settle_reads(second["ndm"])]
@@ -472,17 +478,7 @@ def injected_number(draw, gap_fill_max):
 
 def random_packet_case(seed, attempt=0):
     draw = Draw([seed, PACKET_STREAM, attempt])
-    decim = draw.pick([1, 1, 1, 2, 2, 3, 4, 5, 6, 8])
-    plan = random_plan(draw, decim)
-    change = changed_fields(draw, plan)
-    second = dict(plan)
-    second.update(change)
-    decim_most = max(plan["decim"], second["decim"])
-
-    slots = min(1100, 450 + 80 * decim_most)
-    max_delay = draw.int(8, max(12, 96 // decim_most))
-    period = draw.int(350, 600)
-    axil_delay = draw.int(0, 3)
+    plan, change, second, slots, max_delay, period, axil_delay = draw_frame(draw)
 
     # Hold timeout with its deadline phase between the arrivals of the slot
     # grid, which the jitter of a few periods may move
