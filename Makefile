@@ -1,6 +1,7 @@
 # Iguazu-FRB build and test entry points
 
 VARIANT ?= stream
+BEAMS   ?= 1
 BUILD   ?= test
 SEED    ?= 1
 TEST    ?=
@@ -20,9 +21,20 @@ TOP_pkt    := igz_frb_pkt
 TOP        := $(TOP_$(VARIANT))
 FILES      := rtl/$(TOP).f
 
+# Builds of one beam (full, layout, test) or of four (full4, layout4, test4)
+ifeq ($(BEAMS),1)
+BEAMS_TAG     :=
 PARAMS_full   := NCHAN=256 NDM_MAX=1024
 PARAMS_layout := NCHAN=64 NDM_MAX=256
 PARAMS_test   := NCHAN=32 NDM_MAX=64
+else ifeq ($(BEAMS),4)
+BEAMS_TAG     := 4
+PARAMS_full   := NCHAN=256 NDM_MAX=1024 BEAMS=4
+PARAMS_layout := NCHAN=64 NDM_MAX=256 BEAMS=4
+PARAMS_test   := NCHAN=32 NDM_MAX=128 BEAMS=4
+else
+$(error BEAMS is 1 or 4)
+endif
 BUILDS        := full layout test
 
 .PHONY: all test lint elab formal model synth pnr mutants mutant-proofs coverage clean
@@ -39,7 +51,7 @@ lint:
 	@set -e; for build in $(BUILDS); do \
 	    case $$build in full) p="$(PARAMS_full)";; layout) p="$(PARAMS_layout)";; *) p="$(PARAMS_test)";; esac; \
 	    gp=""; for kv in $$p; do gp="$$gp -G$$kv"; done; \
-	    echo "lint $(TOP) $$build"; \
+	    echo "lint $(TOP) $${build}$(BEAMS_TAG)"; \
 	    verilator --lint-only -Wall -Wno-MULTITOP --top-module $(TOP) $$gp -f $(FILES); \
 	    slang --top $(TOP) $$gp -f $(FILES) -q; \
 	done
@@ -49,7 +61,7 @@ elab:
 	@set -e; for build in $(BUILDS); do \
 	    case $$build in full) p="$(PARAMS_full)";; layout) p="$(PARAMS_layout)";; *) p="$(PARAMS_test)";; esac; \
 	    gp=""; for kv in $$p; do gp="$$gp -G $$kv"; done; \
-	    echo "elab $(TOP) $$build"; \
+	    echo "elab $(TOP) $${build}$(BEAMS_TAG)"; \
 	    $(ELAB_RUN) --top $(TOP) $$gp -f $(FILES); \
 	done
 
@@ -67,8 +79,8 @@ model:
 # FULL-SIZE SYNTHESIS
 synth:
 	mkdir -p build/synth
-	$(call SYNTH_RUN,$(TOP),$(FILES),$(PARAMS_full),build/synth/$(TOP)_full.v) \
-	    2>&1 | tee build/synth/$(TOP)_full.log
+	$(call SYNTH_RUN,$(TOP),$(FILES),$(PARAMS_full),build/synth/$(TOP)_full$(BEAMS_TAG).v) \
+	    2>&1 | tee build/synth/$(TOP)_full$(BEAMS_TAG).log
 
 clean:
 	rm -rf build

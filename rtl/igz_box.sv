@@ -2,7 +2,10 @@
 module igz_box
   import igz_pkg::*;
 #(
-    parameter int unsigned NDM_MAX = 1024
+    parameter int unsigned NDM_MAX = 1024,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned BEAMS = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,

@@ -1,12 +1,16 @@
 // Clusterer: storm detector, cluster table, trigger, ordered release and candidate stream.
 module igz_clus
   import igz_pkg::*;
-(
+#(
+    parameter int unsigned BEAMS = 1
+) (
     input  logic             i_clk,
     input  logic             i_rst_n,
     // FROM S/N
     input  logic             i_hit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hit_t             i_hit,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             i_batch_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // shared structs, a few fields are used
     input  batch_ev_t        i_batch,
@@ -18,11 +22,11 @@ module igz_clus
     output logic      [63:0] o_cand_tdata,
     output logic             o_cand_tlast,
     // TRIGGER AND STATUS
-    output logic             o_trig,
-    output logic             o_trig_pending,
+    output logic      [BEAMS-1:0] o_trig,
+    output logic      [BEAMS-1:0] o_trig_pending,
     output logic             o_plan_done,
-    output logic             o_storm,
-    output clus_ev_t         o_ev
+    output logic      [BEAMS-1:0] o_storm,
+    output clus_ev_t  [BEAMS-1:0] o_ev
 );
 
   // ==========================================================================
@@ -327,7 +331,8 @@ module igz_clus
         width: event_head.width,
         snr: event_head.snr,
         fill: event_head.fill,
-        epoch: event_head.epoch
+        epoch: event_head.epoch,
+        beam: '0
     };
   end
 
@@ -506,10 +511,10 @@ module igz_clus
     end
   end
 
-  assign o_trig = trig_r;
-  assign o_trig_pending = trig_pending_r;
+  assign o_trig = BEAMS'(trig_r);
+  assign o_trig_pending = BEAMS'(trig_pending_r);
   assign o_plan_done = plan_done_r;
-  assign o_storm = storm_r;
+  assign o_storm = BEAMS'(storm_r);
 
   // ==========================================================================
   // EVENTS
@@ -534,7 +539,11 @@ module igz_clus
     end
   end
 
-  assign o_ev = ev_r;
+  assign o_ev[0] = ev_r;
+  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_ev
+    assign o_ev[b] = '0;
+  end
+
 
   // ==========================================================================
   // ASSERTIONS
@@ -581,7 +590,7 @@ module igz_clus
       i_batch.tags.t, in_batch_t_r
   ));
   a_trig_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |=> !o_trig);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig[0] |=> !o_trig[0]);
   a_trig_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (trig_count_r + TRIG_W'(fire_num)) >= trig_count_r);

@@ -491,6 +491,7 @@ module igz_clus_table
   function automatic rec_t entry_rec(hit_t best, size_t size, dm_t dm_lo, dm_t dm_hi,
                                      logic truncated);
     rec_t rec;
+    rec.beam = '0;
     rec.count = best.count;
     rec.dm = best.dm;
     rec.width = best.width;

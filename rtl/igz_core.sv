@@ -4,6 +4,7 @@ module igz_core
 #(
     parameter int unsigned NCHAN = FULL_NCHAN,
     parameter int unsigned NDM_MAX = FULL_NDM,
+    parameter int unsigned BEAMS = 1,
     localparam int unsigned NENG = NCHAN / CHAN_PER_BANK
 ) (
     input  logic                 i_clk,
@@ -33,18 +34,19 @@ module igz_core
     input  logic                 i_spec_valid,
     output logic                 o_spec_ready,
     input  spec_t                i_spec,
-    input  fe_ev_t               i_fe_ev,
+    output logic     [BEAMS-1:0] o_beam_ready,
+    input  fe_ev_t   [BEAMS-1:0] i_fe_ev,
     input  pkt_ev_t              i_pkt_ev,
     output fe_cfg_t              o_fe_cfg,
     output plan_t                o_plan,
     output logic                 o_plan_active,
-    output logic                 o_trig_pending,
+    output logic     [BEAMS-1:0] o_trig_pending,
     // CANDIDATES
     output logic                 o_cand_tvalid,
     input  logic                 i_cand_tready,
     output logic    [      63:0] o_cand_tdata,
     output logic                 o_cand_tlast,
-    output logic                 o_trig
+    output logic     [BEAMS-1:0] o_trig
 );
 
   // ==========================================================================
@@ -58,19 +60,21 @@ module igz_core
   logic                 coef_rd_en;
   chan_t                coef_rd_addr;
   coef_t                coef_rd_data;
-  logic     [NCHAN-1:0] dead;
-  logic     [NCHAN-1:0] sk_flags;
-  logic                 storm;
-  logic                 blank;
+  logic     [BEAMS-1:0][NCHAN-1:0] dead;
+  logic     [BEAMS-1:0][NCHAN-1:0] sk_flags;
+  logic     [BEAMS-1:0] storm;
+  logic     [BEAMS-1:0] blank;
+  logic     [BEAMS-1:0] slot_free;
   norm_ev_t             norm_ev;
   rfi_ev_t              rfi_ev;
   dd_ev_t               dd_ev;
   snr_ev_t              snr_ev;
-  clus_ev_t             clus_ev;
+  clus_ev_t [BEAMS-1:0] clus_ev;
 
   igz_regs #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_regs (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -114,7 +118,7 @@ module igz_core
       .i_dead        (dead),
       .i_sk_flags    (sk_flags),
       .i_storm       (storm),
-      .i_blank       (blank && o_plan_active)
+      .i_blank       (blank & {BEAMS{o_plan_active}})
   );
 
   // The front end's watchdog limit follows the plan in force, not the shadow
@@ -142,7 +146,8 @@ module igz_core
   samp_t rfi_samp;
 
   igz_norm #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_norm (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -156,11 +161,14 @@ module igz_core
       .i_samp_ready  (norm_ready),
       .o_samp        (norm_samp),
       .o_dead        (dead),
+      .o_beam_ready  (o_beam_ready),
+      .i_slot_free   (slot_free),
       .o_ev          (norm_ev)
   );
 
   igz_rfi #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_rfi (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -200,7 +208,8 @@ module igz_core
   dd_beat_t                         dd;
 
   igz_dbuf #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_dbuf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -218,12 +227,14 @@ module igz_core
       .o_win_valid  (win_valid),
       .o_win        (win),
       .o_win_side   (win_side),
-      .o_stall      (dd_stall)
+      .o_stall      (dd_stall),
+      .o_slot_free  (slot_free)
   );
 
   igz_dly #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_dly (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -246,7 +257,8 @@ module igz_core
   );
 
   igz_sum #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_sum (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -273,7 +285,8 @@ module igz_core
   batch_ev_t batch;
 
   igz_box #(
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_box (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -284,7 +297,8 @@ module igz_core
   );
 
   igz_snr #(
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_snr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -300,7 +314,9 @@ module igz_core
       .o_ev         (snr_ev)
   );
 
-  igz_clus u_clus (
+  igz_clus #(
+      .BEAMS(BEAMS)
+  ) u_clus (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_hit_valid   (hit_valid),
@@ -323,7 +339,8 @@ module igz_core
 `ifndef SYNTHESIS
   a_build :
   assert final ((NCHAN % CHAN_PER_BANK == 0) && (NCHAN <= NCHAN_LIMIT) && (NDM_MAX <= NDM_LIMIT)
-      && (NDM_MAX % DM_PER_GROUP == 0));
+      && (NDM_MAX % DM_PER_GROUP == 0) && ((BEAMS == 1) || (BEAMS == BEAMS_LIMIT))
+      && ((NDM_MAX / BEAMS) % DM_PER_GROUP == 0));
 `endif
 
 endmodule

@@ -3,6 +3,7 @@ module igz_dbuf
   import igz_pkg::*;
 #(
     parameter  int unsigned NCHAN = FULL_NCHAN,
+    parameter  int unsigned BEAMS = 1,
     localparam int unsigned NENG  = NCHAN / CHAN_PER_BANK
 ) (
     input  logic                          i_clk,
@@ -25,7 +26,8 @@ module igz_dbuf
     output logic  [NENG-1:0][       15:0] o_win,
     output side_t                         o_win_side,
     // EVENTS
-    output logic                          o_stall
+    output logic                          o_stall,
+    output logic  [BEAMS-1:0]             o_slot_free
 );
 
   // ==========================================================================
@@ -96,6 +98,7 @@ module igz_dbuf
       tags_r[fill_slot_r].fill[lane]  <= i_samp.fill;
       if (lane == 2'd0) begin
         tags_r[fill_slot_r].t       <= {i_samp.t[TIME_W-1:2], 2'b00};
+        tags_r[fill_slot_r].beam    <= i_samp.beam;
         tags_r[fill_slot_r].epoch   <= i_samp.epoch;
         tags_r[fill_slot_r].restart <= i_samp.restart;
       end else begin
@@ -113,6 +116,7 @@ module igz_dbuf
   end
 
   assign o_stall = stall_r;
+  assign o_slot_free = '0;
 
   // ==========================================================================
   // STAGING RAMS

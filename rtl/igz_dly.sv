@@ -3,6 +3,9 @@ module igz_dly
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN = FULL_NCHAN,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned BEAMS = 1,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NDM_MAX = FULL_NDM,
     localparam int unsigned NENG = NCHAN / CHAN_PER_BANK
 ) (

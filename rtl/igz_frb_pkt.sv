@@ -3,7 +3,8 @@ module igz_frb_pkt
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = FULL_NCHAN,
-    parameter int unsigned NDM_MAX = FULL_NDM
+    parameter int unsigned NDM_MAX = FULL_NDM,
+    parameter int unsigned BEAMS   = 1
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -40,22 +41,24 @@ module igz_frb_pkt
     input  logic              i_cand_tready,
     output logic [      63:0] o_cand_tdata,
     output logic              o_cand_tlast,
-    output logic              o_trig
+    output logic [ BEAMS-1:0] o_trig
 );
 
   logic    spec_valid;
   logic    spec_ready;
   spec_t   spec;
-  fe_ev_t  fe_ev;
+  fe_ev_t  [BEAMS-1:0] fe_ev;
   pkt_ev_t pkt_ev;
   fe_cfg_t fe_cfg;
   plan_t   plan;
   logic    plan_active;
-  logic    trig_pending;
+  logic    [BEAMS-1:0] trig_pending;
+  logic    [BEAMS-1:0] beam_ready;
 
   // FRONT END
   igz_prx #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_prx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -69,6 +72,7 @@ module igz_frb_pkt
       .i_plan        (plan),
       .i_plan_active (plan_active),
       .i_trig_pending(trig_pending),
+      .i_beam_ready  (beam_ready),
       .o_spec_valid  (spec_valid),
       .i_spec_ready  (spec_ready),
       .o_spec        (spec),
@@ -79,7 +83,8 @@ module igz_frb_pkt
   // SEARCH CORE
   igz_core #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_core (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -106,6 +111,7 @@ module igz_frb_pkt
       .i_spec_valid  (spec_valid),
       .o_spec_ready  (spec_ready),
       .i_spec        (spec),
+      .o_beam_ready  (beam_ready),
       .i_fe_ev       (fe_ev),
       .i_pkt_ev      (pkt_ev),
       .o_fe_cfg      (fe_cfg),
@@ -136,7 +142,7 @@ module igz_frb_pkt
       o_cand_tlast
   ));
   a_trig_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |=> !o_trig);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig[0] |=> !o_trig[0]);
 `endif
 
 endmodule

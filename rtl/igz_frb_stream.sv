@@ -3,7 +3,8 @@ module igz_frb_stream
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = FULL_NCHAN,
-    parameter int unsigned NDM_MAX = FULL_NDM
+    parameter int unsigned NDM_MAX = FULL_NDM,
+    parameter int unsigned BEAMS   = 1
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -33,28 +34,30 @@ module igz_frb_stream
     output logic               o_spec_tready,
     input  logic [       63:0] i_spec_tdata,
     input  logic               i_spec_tlast,
-    input  logic [COUNT_W-1:0] i_spec_tuser,
+    input  logic [COUNT_W+((BEAMS>1)?BEAM_W:0)-1:0] i_spec_tuser,
     // CANDIDATES
     output logic               o_cand_tvalid,
     input  logic               i_cand_tready,
     output logic [       63:0] o_cand_tdata,
     output logic               o_cand_tlast,
-    output logic               o_trig
+    output logic [  BEAMS-1:0] o_trig
 );
 
   logic    spec_valid;
   logic    spec_ready;
   spec_t   spec;
-  fe_ev_t  fe_ev;
+  fe_ev_t  [BEAMS-1:0] fe_ev;
   pkt_ev_t pkt_ev;
   fe_cfg_t fe_cfg;
   plan_t   plan;
   logic    plan_active;
-  logic    trig_pending;
+  logic    [BEAMS-1:0] trig_pending;
+  logic    [BEAMS-1:0] beam_ready;
 
   // FRONT END
   igz_srx #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_srx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -67,6 +70,7 @@ module igz_frb_stream
       .i_plan        (plan),
       .i_plan_active (plan_active),
       .i_trig_pending(trig_pending),
+      .i_beam_ready  (beam_ready),
       .o_spec_valid  (spec_valid),
       .i_spec_ready  (spec_ready),
       .o_spec        (spec),
@@ -78,7 +82,8 @@ module igz_frb_stream
   // SEARCH CORE
   igz_core #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_core (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -105,6 +110,7 @@ module igz_frb_stream
       .i_spec_valid  (spec_valid),
       .o_spec_ready  (spec_ready),
       .i_spec        (spec),
+      .o_beam_ready  (beam_ready),
       .i_fe_ev       (fe_ev),
       .i_pkt_ev      (pkt_ev),
       .o_fe_cfg      (fe_cfg),
@@ -147,7 +153,7 @@ module igz_frb_stream
   ))
   else $error("igz_frb_stream: spectrum beat changed while waiting for tready");
   a_trig_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |=> !o_trig);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig[0] |=> !o_trig[0]);
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 module igz_norm
   import igz_pkg::*;
 #(
-    parameter int unsigned NCHAN = 256
+    parameter int unsigned NCHAN = 256,
+    parameter int unsigned BEAMS = 1
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -19,7 +20,11 @@ module igz_norm
     input  logic                 i_samp_ready,
     output samp_t                o_samp,
     // STATUS
-    output logic     [NCHAN-1:0] o_dead,
+    output logic     [BEAMS-1:0][NCHAN-1:0] o_dead,
+    output logic     [BEAMS-1:0] o_beam_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [BEAMS-1:0] i_slot_free,
+    /* verilator lint_on UNUSEDSIGNAL */
     output norm_ev_t             o_ev
 );
 
@@ -237,6 +242,7 @@ module igz_norm
     out_data.restart = tag_r[fifo_head.tag].restart;
     out_data.epoch = tag_r[fifo_head.tag].epoch;
     out_data.count = tag_r[fifo_head.tag].count;
+    out_data.beam = '0;
     out_data.t = tag_r[fifo_head.tag].t;
   end
 
@@ -267,7 +273,12 @@ module igz_norm
     end
   end
 
-  assign o_dead = dead;
+  assign o_dead[0] = dead;
+  assign o_beam_ready = '1;
+  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_dead
+    assign o_dead[b] = '0;
+  end
+
   assign o_ev   = ev_r;
 
   // ==========================================================================

@@ -53,7 +53,9 @@ module igz_norm_decim
   // INPUT REGISTER AND PLAN INPUT
   // ==========================================================================
   logic  in_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
   spec_t in_spec_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -24,6 +24,9 @@ package igz_pkg;
   localparam int unsigned CLUS_ENTRIES = 16;
   localparam int unsigned RELEASE_ENTRIES = 16;
   localparam int unsigned CAND_FIFO_DEPTH = 32;
+  localparam int unsigned BEAMS_LIMIT = 4;
+  localparam int unsigned INPUT_SLOTS = 2;  // stream spectrum slots per beam at BEAMS > 1
+  localparam int unsigned STAGE_SLOTS = 4;  // dbuf staging slots (batches) per beam
 
   // Parameter sets of the three builds
   localparam int unsigned FULL_NCHAN = 256;
@@ -32,6 +35,7 @@ package igz_pkg;
   localparam int unsigned LAYOUT_NDM = 256;
   localparam int unsigned TEST_NCHAN = 32;
   localparam int unsigned TEST_NDM = 64;
+  localparam int unsigned TEST4_NDM = 128;  // full4 and layout4 keep the single-beam sizes
 
   // ==========================================================================
   // NUMBER FORMATS
@@ -56,7 +60,9 @@ package igz_pkg;
   localparam int unsigned DM0_W = 16;
   localparam int unsigned WIDTH_CODE_W = 3;
   localparam int unsigned CNT_W = 32;
+  localparam int unsigned BEAM_W = 2;
 
+  typedef logic [BEAM_W-1:0] beam_t;  // zero at BEAMS = 1
   typedef logic [COUNT_W-1:0] count_t;  // source numbering of input spectra
   typedef logic [TIME_W-1:0] time_t;  // decimated sample time, compared by signed difference
   typedef logic [CHAN_W-1:0] chan_t;
@@ -127,6 +133,7 @@ package igz_pkg;
     logic   last;    // channel NCHAN-1
     logic   fill;    // made by the front end, powers are zero
     logic   resync;  // first spectrum after a resynchronization
+    beam_t  beam;
     count_t count;
   } spec_t;
 
@@ -139,6 +146,7 @@ package igz_pkg;
     logic    fill;     // any input spectrum of the sample was a fill
     logic    restart;  // statistics restarted, search must blank
     logic    epoch;    // plan epoch
+    beam_t   beam;
     count_t  count;    // counter of the first input spectrum of the sample
     time_t   t;        // decimated sample time, t[1:0] is the lane in its batch
   } samp_t;
@@ -161,6 +169,7 @@ package igz_pkg;
 
   // Tags of a batch of four samples, staged with it in dbuf
   typedef struct packed {
+    beam_t                        beam;
     time_t                        t;        // time of lane 0, a multiple of 4
     logic [LANES-1:0][COUNT_W-1:0] count;
     logic [LANES-1:0]             fill;
@@ -196,6 +205,7 @@ package igz_pkg;
 
   // Hit from snr to clus
   typedef struct packed {
+    beam_t  beam;
     time_t  t;
     count_t count;
     dm_t    dm;
@@ -225,6 +235,7 @@ package igz_pkg;
   } rec_flags_t;
 
   typedef struct packed {
+    beam_t      beam;
     count_t     count;  // best member, or storm start
     dm_t        dm;
     width_t     width;
@@ -240,7 +251,7 @@ package igz_pkg;
   // Each beat takes only its own fields of the record
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [63:0] rec_beat0(rec_t rec);
-    rec_beat0 = {3'b000, rec.width, rec.dm, rec.count};
+    rec_beat0 = {1'b0, rec.beam, rec.width, rec.dm, rec.count};
   endfunction
 
   function automatic logic [63:0] rec_beat1(rec_t rec);
@@ -261,6 +272,8 @@ package igz_pkg;
   localparam addr_t REG_IRQ_STATUS = 12'h010;
   localparam addr_t REG_IRQ_ENABLE = 12'h014;
   localparam addr_t REG_MAX_DELAY = 12'h018;
+  localparam addr_t REG_IRQ_BEAM = 12'h01C;  // BEAMS > 1 only
+  localparam addr_t REG_BEAM_SEL = 12'h020;  // BEAMS > 1 only
 
   localparam addr_t REG_PLAN_NDM = 12'h040;
   localparam addr_t REG_PLAN_DM0 = 12'h044;
@@ -286,6 +299,8 @@ package igz_pkg;
   localparam addr_t REG_DEAD_BASE = 12'h0C0;  // 8 words, read only
   localparam addr_t REG_SKFLAG_BASE = 12'h0E0;  // 8 words, read only
   localparam addr_t REG_CNT_BASE = 12'h100;  // 64 counters, read only
+  localparam addr_t REG_BEAM_CNT_BASE = 12'h200;  // 32 counters per beam, BEAMS > 1 only
+  localparam int unsigned BEAM_CNT_STRIDE = 128;
   localparam addr_t REG_COEF_BASE = 12'h400;  // 256 words
 
   localparam logic [31:0] ID_VALUE = 32'h4947_5A46;  // "IGZF"
@@ -303,12 +318,24 @@ package igz_pkg;
   localparam int unsigned STATUS_EPOCH = 8;
   localparam int unsigned STATUS_STORM = 9;
   localparam int unsigned STATUS_BLANK = 10;
+  localparam int unsigned STATUS_BEAM_STORM_LSB = 16;  // BEAMS > 1 only, bit per beam
+  localparam int unsigned STATUS_BEAM_BLANK_LSB = 20;  // BEAMS > 1 only, bit per beam
+
+  // BUILD
+  localparam int unsigned BUILD_BEAMS_LSB = 12;  // BEAMS - 1, two bits
+
+  // IRQ_BEAM, beam of the latest event of each per-beam source
+  localparam int unsigned IRQ_BEAM_STORM_START = 0;
+  localparam int unsigned IRQ_BEAM_STORM_END = 2;
+  localparam int unsigned IRQ_BEAM_CAND_OVERFLOW = 4;
+  localparam int unsigned IRQ_BEAM_RESYNC = 6;
+  localparam int unsigned IRQ_BEAM_CAND_AVAIL = 8;
 
   typedef enum logic [3:0] {
     CAUSE_NONE   = 4'd0,
-    CAUSE_DELAY  = 4'd1,  // largest delay + 8 > 2048
+    CAUSE_DELAY  = 4'd1,  // largest delay + 8 > 2048 / BEAMS
     CAUSE_DECIM  = 4'd2,  // DECIM outside 1..8
-    CAUSE_NDM    = 4'd3,  // NDM not a multiple of 16 in 16..NDM_MAX
+    CAUSE_NDM    = 4'd3,  // NDM not a multiple of 16 in 16..NDM_MAX / BEAMS
     CAUSE_SK     = 4'd4,  // SK block outside 16..256 or SK_LO > SK_HI
     CAUSE_NORM   = 4'd5,  // NORM_SHIFT outside 1..12
     CAUSE_WINDOW = 4'd6,  // W, DMWIN, SPAN_MAX or storm limits out of range
@@ -350,12 +377,14 @@ package igz_pkg;
     CNT_PKT_LENGTH      = 16,
     CNT_PKT_PAYLOAD     = 17,
     CNT_PKT_FULL        = 18,
+    CNT_PKT_BEAM        = 19,  // beam id of BEAMS or more
     CNT_NORM_SPECTRA    = 20,  // decimated spectra sent on
     CNT_NORM_CLIP       = 21,
     CNT_NORM_DEAD       = 22,  // channels newly marked dead
     CNT_NORM_IDLE_DROP  = 23,  // spectra discarded before the first plan
     CNT_RFI_SK_FLAG     = 24,  // channel blocks flagged by SK
     CNT_RFI_IMPULSE     = 25,  // spectra blanked as impulses
+    CNT_FE_SLOT_DROP    = 26,  // BEAMS > 1: spectra or payloads dropped, beam's input slots full
     CNT_DD_SWEEPS       = 28,
     CNT_DD_BUSY         = 29,  // cycles with the engines in a sweep
     CNT_DD_STALL        = 30,  // cycles rfi waited on full staging
@@ -376,6 +405,29 @@ package igz_pkg;
   } cnt_e;
   localparam int unsigned NCNT = 64;
 
+  // Counters of one beam at BEAMS > 1 (index i of beam b sits at
+  // REG_BEAM_CNT_BASE + BEAM_CNT_STRIDE b + 4 i)
+  typedef enum int unsigned {
+    BCNT_FE_SPECTRA      = 0,
+    BCNT_FE_SHORT        = 1,
+    BCNT_FE_LONG         = 2,
+    BCNT_FE_LATE         = 3,
+    BCNT_FE_GAP_FILL     = 4,
+    BCNT_FE_TIMEOUT_FILL = 5,
+    BCNT_FE_RESYNC       = 6,
+    BCNT_FE_STRAY        = 7,
+    BCNT_FE_SLOT_DROP    = 8,
+    BCNT_CL_CLUSTERS     = 16,
+    BCNT_CL_TRIGGERS     = 17,
+    BCNT_CL_RECORDS      = 18,
+    BCNT_CL_TRUNCATED    = 19,
+    BCNT_CL_QUEUE_DROP   = 20,
+    BCNT_CL_FIFO_DROP    = 21,
+    BCNT_CL_STORMS       = 22,
+    BCNT_CL_STORM_HITS   = 23
+  } bcnt_e;
+  localparam int unsigned NBCNT = 32;
+
   // Counter events of each unit, one pulse per event
   typedef struct packed {
     logic spectra;
@@ -386,6 +438,7 @@ package igz_pkg;
     logic timeout_fill;
     logic resync;
     logic stray;
+    logic slot_drop;  // BEAMS > 1: the beam's input slots were full
   } fe_ev_t;
 
   typedef struct packed {
@@ -400,6 +453,7 @@ package igz_pkg;
     logic length;
     logic payload;
     logic full;
+    logic beam_id;  // beam id of BEAMS or more
   } pkt_ev_t;
 
   typedef struct packed {

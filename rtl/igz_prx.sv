@@ -2,7 +2,8 @@
 module igz_prx
   import igz_pkg::*;
 #(
-    parameter int unsigned NCHAN = 256
+    parameter int unsigned NCHAN = 256,
+    parameter int unsigned BEAMS = 1
 ) (
     input  logic           i_clk,
     input  logic           i_rst_n,
@@ -17,13 +18,16 @@ module igz_prx
     input  fe_cfg_t        i_fe_cfg,
     input  plan_t          i_plan,
     input  logic           i_plan_active,
-    input  logic           i_trig_pending,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [BEAMS-1:0] i_trig_pending,
+    input  logic    [BEAMS-1:0] i_beam_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     // SPECTRUM STREAM
     output logic           o_spec_valid,
     input  logic           i_spec_ready,
     output spec_t          o_spec,
     // EVENTS
-    output fe_ev_t         o_fe_ev,
+    output fe_ev_t [BEAMS-1:0] o_fe_ev,
     output pkt_ev_t        o_pkt_ev
 );
 
@@ -92,11 +96,11 @@ module igz_prx
       .i_fe_cfg      (i_fe_cfg),
       .i_plan        (i_plan),
       .i_plan_active (i_plan_active),
-      .i_trig_pending(i_trig_pending),
+      .i_trig_pending(i_trig_pending[0]),
       .o_spec_valid  (o_spec_valid),
       .i_spec_ready  (i_spec_ready),
       .o_spec        (o_spec),
-      .o_fe_ev       (o_fe_ev),
+      .o_fe_ev       (o_fe_ev[0]),
       .o_pkt_full    (full)
   );
 
@@ -109,5 +113,9 @@ module igz_prx
   end
 
   assign o_pkt_ev = parse_ev | win_ev;
+
+  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_ev
+    assign o_fe_ev[b] = '0;
+  end
 
 endmodule

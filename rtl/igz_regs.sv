@@ -3,6 +3,7 @@ module igz_regs
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = 256,
+    parameter int unsigned BEAMS = 1,
     parameter int unsigned NDM_MAX = 1024
 ) (
     input  logic                 i_clk,
@@ -41,17 +42,19 @@ module igz_regs
     input  chan_t                i_coef_rd_addr,
     output coef_t                o_coef_rd_data,
     // EVENTS AND STATUS
-    input  fe_ev_t               i_fe_ev,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fe_ev_t   [BEAMS-1:0] i_fe_ev,
     input  pkt_ev_t              i_pkt_ev,
     input  norm_ev_t             i_norm_ev,
     input  rfi_ev_t              i_rfi_ev,
     input  dd_ev_t               i_dd_ev,
     input  snr_ev_t              i_snr_ev,
-    input  clus_ev_t             i_clus_ev,
-    input  logic     [NCHAN-1:0] i_dead,
-    input  logic     [NCHAN-1:0] i_sk_flags,
-    input  logic                 i_storm,
-    input  logic                 i_blank
+    input  clus_ev_t [BEAMS-1:0] i_clus_ev,
+    input  logic     [BEAMS-1:0][NCHAN-1:0] i_dead,
+    input  logic     [BEAMS-1:0][NCHAN-1:0] i_sk_flags,
+    input  logic     [BEAMS-1:0] i_storm,
+    input  logic     [BEAMS-1:0] i_blank
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned RAM_ADDR_W = (NCHAN > 1) ? $clog2(NCHAN) : 1;
@@ -439,14 +442,14 @@ module igz_regs
   always_comb begin
     cnt_inc = '0;
 
-    cnt_inc[CNT_FE_SPECTRA] = i_fe_ev.spectra;
-    cnt_inc[CNT_FE_SHORT] = i_fe_ev.short_spec;
-    cnt_inc[CNT_FE_LONG] = i_fe_ev.long_spec;
-    cnt_inc[CNT_FE_LATE] = i_fe_ev.late;
-    cnt_inc[CNT_FE_GAP_FILL] = i_fe_ev.gap_fill;
-    cnt_inc[CNT_FE_TIMEOUT_FILL] = i_fe_ev.timeout_fill;
-    cnt_inc[CNT_FE_RESYNC] = i_fe_ev.resync;
-    cnt_inc[CNT_FE_STRAY] = i_fe_ev.stray;
+    cnt_inc[CNT_FE_SPECTRA] = i_fe_ev[0].spectra;
+    cnt_inc[CNT_FE_SHORT] = i_fe_ev[0].short_spec;
+    cnt_inc[CNT_FE_LONG] = i_fe_ev[0].long_spec;
+    cnt_inc[CNT_FE_LATE] = i_fe_ev[0].late;
+    cnt_inc[CNT_FE_GAP_FILL] = i_fe_ev[0].gap_fill;
+    cnt_inc[CNT_FE_TIMEOUT_FILL] = i_fe_ev[0].timeout_fill;
+    cnt_inc[CNT_FE_RESYNC] = i_fe_ev[0].resync;
+    cnt_inc[CNT_FE_STRAY] = i_fe_ev[0].stray;
 
     cnt_inc[CNT_PKT_FRAMES] = i_pkt_ev.frames;
     cnt_inc[CNT_PKT_MAC_ERR] = i_pkt_ev.mac_err;
@@ -474,14 +477,14 @@ module igz_regs
     cnt_inc[CNT_SNR_HITS] = i_snr_ev.hit;
     cnt_inc[CNT_SNR_BLANKED] = i_snr_ev.blanked;
 
-    cnt_inc[CNT_CL_CLUSTERS] = i_clus_ev.cluster;
-    cnt_inc[CNT_CL_TRIGGERS] = i_clus_ev.trigger;
-    cnt_inc[CNT_CL_RECORDS] = i_clus_ev.record;
-    cnt_inc[CNT_CL_TRUNCATED] = i_clus_ev.truncated;
-    cnt_inc[CNT_CL_QUEUE_DROP] = i_clus_ev.queue_drop;
-    cnt_inc[CNT_CL_FIFO_DROP] = i_clus_ev.fifo_drop;
-    cnt_inc[CNT_CL_STORMS] = i_clus_ev.storm;
-    cnt_inc[CNT_CL_STORM_HITS] = i_clus_ev.storm_hit;
+    cnt_inc[CNT_CL_CLUSTERS] = i_clus_ev[0].cluster;
+    cnt_inc[CNT_CL_TRIGGERS] = i_clus_ev[0].trigger;
+    cnt_inc[CNT_CL_RECORDS] = i_clus_ev[0].record;
+    cnt_inc[CNT_CL_TRUNCATED] = i_clus_ev[0].truncated;
+    cnt_inc[CNT_CL_QUEUE_DROP] = i_clus_ev[0].queue_drop;
+    cnt_inc[CNT_CL_FIFO_DROP] = i_clus_ev[0].fifo_drop;
+    cnt_inc[CNT_CL_STORMS] = i_clus_ev[0].storm;
+    cnt_inc[CNT_CL_STORM_HITS] = i_clus_ev[0].storm_hit;
 
     cnt_inc[CNT_REG_REFUSED] = wr_ack && wr_refused;
     cnt_inc[CNT_PLAN_APPLIED] = plan_switched;
@@ -513,11 +516,11 @@ module igz_regs
     irq_set = '0;
     irq_set[IRQ_PLAN_APPLIED] = plan_switched;
     irq_set[IRQ_PLAN_ERROR] = plan_refused;
-    irq_set[IRQ_STORM_START] = i_clus_ev.storm_start;
-    irq_set[IRQ_STORM_END] = i_clus_ev.storm_end;
-    irq_set[IRQ_CAND_OVERFLOW] = i_clus_ev.queue_drop || i_clus_ev.fifo_drop;
-    irq_set[IRQ_RESYNC] = i_fe_ev.resync;
-    irq_set[IRQ_CAND_AVAIL] = i_clus_ev.cand_avail;
+    irq_set[IRQ_STORM_START] = i_clus_ev[0].storm_start;
+    irq_set[IRQ_STORM_END] = i_clus_ev[0].storm_end;
+    irq_set[IRQ_CAND_OVERFLOW] = i_clus_ev[0].queue_drop || i_clus_ev[0].fifo_drop;
+    irq_set[IRQ_RESYNC] = i_fe_ev[0].resync;
+    irq_set[IRQ_CAND_AVAIL] = i_clus_ev[0].cand_avail;
 
     irq_clear = '0;
     irq_enable_nxt = irq_enable_r;
@@ -569,8 +572,8 @@ module igz_regs
   assign coef_rd_req = (rd_start && rd_coef) || coef_rd_wait_r;
   assign cnt_rd_en = rd_start && (rd_region == REGION_CNT);
 
-  assign dead_pad = NCHAN_LIMIT'(i_dead);
-  assign sk_pad = NCHAN_LIMIT'(i_sk_flags);
+  assign dead_pad = NCHAN_LIMIT'(i_dead[0]);
+  assign sk_pad = NCHAN_LIMIT'(i_sk_flags[0]);
 
   always_comb begin
     status_word = '0;
@@ -580,8 +583,8 @@ module igz_regs
     status_word[STATUS_ACTIVE] = active_r;
     status_word[STATUS_CAUSE_LSB+:4] = cause_r;
     status_word[STATUS_EPOCH] = epoch_r;
-    status_word[STATUS_STORM] = i_storm;
-    status_word[STATUS_BLANK] = i_blank;
+    status_word[STATUS_STORM] = i_storm[0];
+    status_word[STATUS_BLANK] = i_blank[0];
   end
 
   always_comb begin

@@ -2,7 +2,8 @@
 module igz_rfi
   import igz_pkg::*;
 #(
-    parameter int unsigned NCHAN = 256
+    parameter int unsigned NCHAN = 256,
+    parameter int unsigned BEAMS = 1
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -15,13 +16,15 @@ module igz_rfi
     input  plan_t               i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [NCHAN-1:0] i_mask,
-    input  logic    [NCHAN-1:0] i_dead,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [BEAMS-1:0][NCHAN-1:0] i_dead,
+    /* verilator lint_on UNUSEDSIGNAL */
     // TO THE DELAY-LINE BUFFER
     output logic                o_samp_valid,
     input  logic                i_samp_ready,
     output samp_t               o_samp,
     // STATUS
-    output logic    [NCHAN-1:0] o_sk_flags,
+    output logic    [BEAMS-1:0][NCHAN-1:0] o_sk_flags,
     output rfi_ev_t             o_ev
 );
 
@@ -238,7 +241,7 @@ module igz_rfi
     end else begin
       for (int unsigned chan = 0; chan < NCHAN; chan++) begin
         if (in_accept && (wr_chan_r == CHAN_BITS'(chan))) begin
-          dead_prev_r[chan] <= i_dead[chan];
+          dead_prev_r[chan] <= i_dead[0][chan];
         end
       end
     end
@@ -469,7 +472,11 @@ module igz_rfi
     end
   end
 
-  assign o_sk_flags = sk_flags;
+  assign o_sk_flags[0] = sk_flags;
+  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_sk
+    assign o_sk_flags[b] = '0;
+  end
+
   assign o_ev.sk_flag = flag_ev;
   assign o_ev.impulse = impulse_ev_r;
 
@@ -547,6 +554,7 @@ module igz_rfi
     out_samp.epoch = rd2_attr.header.epoch;
     out_samp.count = rd2_attr.header.count;
     out_samp.t = rd2_attr.header.t;
+    out_samp.beam = '0;
   end
 
   igz_fifo #(

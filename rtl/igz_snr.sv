@@ -2,7 +2,8 @@
 module igz_snr
   import igz_pkg::*;
 #(
-    parameter int unsigned NDM_MAX = 1024
+    parameter int unsigned NDM_MAX = 1024,
+    parameter int unsigned BEAMS = 1
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -14,7 +15,7 @@ module igz_snr
     output hit_t      o_hit,
     output logic      o_batch_valid,
     output batch_ev_t o_batch,
-    output logic      o_blank,
+    output logic      [BEAMS-1:0] o_blank,
     output snr_ev_t   o_ev
 );
 
@@ -120,7 +121,7 @@ module igz_snr
       .i_plan       (i_plan),
       .o_clear      (stats_clear),
       .o_sweep_blank(sweep_blank),
-      .o_blank      (o_blank),
+      .o_blank      (o_blank[0]),
       .o_thr        (snr_thr),
       .o_floor      (dev_floor),
       .o_rate       (snr_rate)
@@ -405,6 +406,10 @@ module igz_snr
   );
 
   // ==========================================================================
+  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_blank
+    assign o_blank[b] = 1'b0;
+  end
+
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS

@@ -123,6 +123,7 @@ module igz_snr_out
     hit_r.snr       <= rec_r.snr[emit_lane];
     hit_r.fill      <= rec_r.tags.fill[emit_lane];
     hit_r.epoch     <= rec_r.tags.epoch;
+    hit_r.beam      <= rec_r.tags.beam;
     batch_r.last    <= !emit_start;
     batch_r.blanked <= rec_r.blanked;
     batch_r.tags    <= rec_r.tags;

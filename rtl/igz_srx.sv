@@ -2,7 +2,9 @@
 module igz_srx
   import igz_pkg::*;
 #(
-    parameter int unsigned NCHAN = 256
+    parameter int unsigned NCHAN = 256,
+    parameter int unsigned BEAMS = 1,
+    localparam int unsigned TUSER_W = COUNT_W + ((BEAMS > 1) ? BEAM_W : 0)
 ) (
     input  logic           i_clk,
     input  logic           i_rst_n,
@@ -11,20 +13,25 @@ module igz_srx
     output logic           o_spec_tready,
     input  logic    [63:0] i_spec_tdata,
     input  logic           i_spec_tlast,
-    input  logic    [47:0] i_spec_tuser,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [TUSER_W-1:0] i_spec_tuser,
+    /* verilator lint_on UNUSEDSIGNAL */
     // SETTINGS
     /* verilator lint_off UNUSEDSIGNAL */  // shared structs, this unit reads a few fields
     input  fe_cfg_t        i_fe_cfg,
     input  plan_t          i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           i_plan_active,
-    input  logic           i_trig_pending,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [BEAMS-1:0] i_trig_pending,
+    input  logic    [BEAMS-1:0] i_beam_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     // SPECTRUM STREAM
     output logic           o_spec_valid,
     input  logic           i_spec_ready,
     output spec_t          o_spec,
     // EVENTS
-    output fe_ev_t         o_ev
+    output fe_ev_t [BEAMS-1:0] o_ev
 );
 
   localparam int unsigned BYTES_PER_BEAT = 8;
@@ -217,7 +224,7 @@ module igz_srx
       .i_rst_n       (i_rst_n),
       .i_plan        (i_plan),
       .i_plan_active (i_plan_active),
-      .i_trig_pending(i_trig_pending),
+      .i_trig_pending(i_trig_pending[0]),
       .i_gap_max     (gap_max),
       .i_clear       (accept),
       .i_fill        (wd_fire),
@@ -435,8 +442,8 @@ module igz_srx
     end
     cur_next_r <= cur_count_r + 1'b1;
     if (first_beat) begin
-      spec_count_r <= i_spec_tuser;
-      run_hit_r <= run_valid_r && (i_spec_tuser == run_next_r);
+      spec_count_r <= i_spec_tuser[COUNT_W-1:0];
+      run_hit_r <= run_valid_r && (i_spec_tuser[COUNT_W-1:0] == run_next_r);
     end
     if (beat_keep) begin
       slot_data_r[wr_sel_r][beat_r] <= i_spec_tdata;
@@ -465,12 +472,17 @@ module igz_srx
       out_spec_r.fill   <= emit_fill;
       out_spec_r.resync <= emit_resync;
       out_spec_r.count  <= emit_count;
+      out_spec_r.beam   <= '0;
     end
   end
 
   assign o_spec_valid = out_valid_r;
   assign o_spec = out_spec_r;
-  assign o_ev = ev_r;
+  assign o_ev[0] = ev_r;
+  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_ev
+    assign o_ev[b] = '0;
+  end
+
 
   // ==========================================================================
   // ASSERTIONS

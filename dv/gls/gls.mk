@@ -1,5 +1,5 @@
 # GATE-LEVEL SIMULATION of the synthesized test build, started from unknown values
-GLS_DIR         = build/gls/$(VARIANT)
+GLS_DIR         = build/gls/$(VARIANT)$(BEAMS_TAG)
 GLS_CASE_stream = latency_decim1
 GLS_CASE_pkt    = pkt_loss_decim1
 GLS_CASE       ?= $(GLS_CASE_$(VARIANT))
