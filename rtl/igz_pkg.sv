@@ -126,11 +126,13 @@ package igz_pkg;
   // ==========================================================================
   // UNIT INTERFACES
   // ==========================================================================
-  // Front end to norm, one channel per transfer
+  // Front end to norm, one channel per transfer, or at BEAMS > 1 a pair of
+  // channels (2k in power, 2k+1 in power_hi)
   typedef struct packed {
     power_t power;
-    logic   first;   // channel 0
-    logic   last;    // channel NCHAN-1
+    power_t power_hi;  // zero at BEAMS = 1
+    logic   first;   // channel 0 (pair 0)
+    logic   last;    // channel NCHAN-1 (last pair)
     logic   fill;    // made by the front end, powers are zero
     logic   resync;  // first spectrum after a resynchronization
     beam_t  beam;

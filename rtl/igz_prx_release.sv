@@ -310,6 +310,7 @@ module igz_prx_release
       out_spec_r.resync <= emit_resync;
       out_spec_r.count  <= count_t'(emit_count);
       out_spec_r.beam   <= '0;
+      out_spec_r.power_hi <= '0;
       out_slot_r        <= emit_slot;
     end
   end

@@ -473,6 +473,7 @@ module igz_srx
       out_spec_r.resync <= emit_resync;
       out_spec_r.count  <= emit_count;
       out_spec_r.beam   <= '0;
+      out_spec_r.power_hi <= '0;
     end
   end
 
