@@ -382,6 +382,7 @@ package snr_ref_pkg;
           item.hit.snr   = snr_t'(best_snr[k]);
           item.hit.fill  = tags.fill[k];
           item.hit.epoch = tags.epoch;
+          item.hit.beam  = tags.beam;
           out_q.push_back(item);
         end
       end

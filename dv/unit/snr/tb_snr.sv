@@ -332,6 +332,7 @@ module tb_snr;
       tags.fill[k]  = ($urandom_range(9) == 0);
     end
     tags.epoch   = epoch;
+    tags.beam    = '0;
     tags.restart = restart_tag;
     for (int i = 0; i < ndm; i++) begin
       int dm = going_up ? i : ndm - 1 - i;
