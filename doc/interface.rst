@@ -46,6 +46,34 @@ widths (5) are fixed.
      - 64
      - most simulation
 
+The same RTL with the parameter ``BEAMS = 4`` searches four formed beams (see
+*Four-beam build*). Its builds keep the single-beam sizes, so each beam gets
+``NDM_MAX / 4`` trials and a quarter of every delay line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``NCHAN``
+     - engines
+     - ``NDM_MAX`` (per beam)
+     - use
+   * - full4
+     - 256
+     - 16
+     - 1,024 (256)
+     - synthesis and timing (``make synth BEAMS=4``)
+   * - layout4
+     - 64
+     - 4
+     - 256 (64)
+     - place and route (``make pnr BEAMS=4``)
+   * - test4
+     - 32
+     - 2
+     - 128 (32)
+     - four-beam simulation
+
 Everything runs on one clock, ``i_clk`` (96 MHz in the product), with one
 synchronous active-low reset, ``i_rst_n``. There is no clock crossing.
 
@@ -53,8 +81,9 @@ Ports
 -----
 
 ``igz_frb_stream`` (stream variant) and ``igz_frb_pkt`` (packet variant)
-differ only in the input stream. Both take the parameters ``NCHAN`` and
-``NDM_MAX``.
+differ only in the input stream. Both take the parameters ``NCHAN``,
+``NDM_MAX`` and ``BEAMS`` (1 or 4, default 1). The tables give the ports at
+``BEAMS = 1``; *Four-beam build* lists what changes at ``BEAMS = 4``.
 
 .. list-table:: Common ports
    :header-rows: 1
@@ -328,7 +357,7 @@ with MF set or a nonzero offset counts as ``PKT_FRAGMENT``.
      - 1
    * - 5
      - beam id
-     - any, ignored
+     - ignored at ``BEAMS = 1``, the beam at ``BEAMS = 4``
    * - 6-7
      - channel count
      - ``NCHAN``
@@ -471,7 +500,9 @@ back at most once per resynchronization.
      - DM index of the best member
    * - 60:58
      - width code of the best member, width ``2^code`` samples
-   * - 63:61
+   * - 62:61
+     - beam, zero at ``BEAMS = 1``
+   * - 63
      - zero
 
 .. list-table:: Record beat 1
@@ -780,6 +811,9 @@ clears them all.
      - packet variant: frames seen and frames dropped by cause, in the order
        ``FRAMES``, ``MAC_ERR``, ``ETHERTYPE``, ``IP_HDR``, ``FRAGMENT``,
        ``IP_CSUM``, ``PROTO``, ``DST``, ``LENGTH``, ``PAYLOAD``, ``FULL``
+   * - 19
+     - ``PKT_BEAM``
+     - ``BEAMS = 4``, packet variant: frames dropped for a beam id of 4 or more
    * - 20
      - ``NORM_SPECTRA``
      - decimated spectra sent on
@@ -798,6 +832,10 @@ clears them all.
    * - 25
      - ``RFI_IMPULSE``
      - spectra zeroed as impulses
+   * - 26
+     - ``FE_SLOT_DROP``
+     - ``BEAMS = 4``: spectra or payloads dropped because their beam's input
+       slots were full
    * - 28
      - ``DD_SWEEPS``
      - sweeps
@@ -1020,6 +1058,126 @@ per nominal period. The budget is ``W`` for the cluster window, 3 for the
 batch wait, ``0.875`` for the decimation wait at ``DECIM = 8``, ``0.1`` in the
 front end and up to ``2.7`` for the sweep itself. Each spectrum lost or held
 in the pulse's batch adds ``FE_TIMEOUT``.
+
+Four-beam build
+---------------
+
+At ``BEAMS = 4`` four beams share the engines. Each beam has its own input
+slots, sequence state, statistics, delay-line region, S/N statistics,
+clusterer and candidate FIFO, and the beams share one plan, one mask and the
+engine time. Every rule of the single beam applies to each beam on its own,
+and a fault in one beam (a counter jump, an outage, a resynchronization,
+reordering beyond the window, a storm or a fast source) costs no other beam a
+spectrum, a record or a trigger.
+
+.. list-table:: Ports at ``BEAMS = 4``
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``i_spec_tuser``
+     - 50
+     - [47:0] spectrum counter, [49:48] beam, both read on the first beat
+   * - ``o_spec_tready``
+     - 1
+     - high except in reset and the cycle after it
+   * - ``o_trig``
+     - 4
+     - one bit per beam, each with the pulse rules of *Trigger*
+
+Spectra of the four beams interleave whole on the stream (the beats of one
+spectrum are contiguous), in any order and at any relative phase. Each beam
+has two spectrum slots. A complete spectrum whose beam has no free slot is
+dropped and counted in ``FE_SLOT_DROP`` and in that beam's counter. This
+happens only when the search holds that beam back, for example after a
+counter jump or with a source running faster than the plan allows.
+
+In the packet variant the payload header's beam id selects the beam. A frame
+whose beam id is ``BEAMS`` or more is dropped after the ``PKT_PAYLOAD``
+checks and counted in ``PKT_BEAM``. Each beam has its own reorder window,
+deadlines, resynchronization run and 16 payload slots, and a payload that
+finds its beam's slots full counts in ``PKT_FULL`` and in that beam's
+``FE_SLOT_DROP``.
+
+Records carry the beam in beat 0 bits 62:61. Each beam has its own 32-record
+candidate FIFO with its own overflow flag, and the FIFOs are read out
+round-robin, so records of one beam leave in the order given in *Candidate
+output*, while records of different beams interleave. At ``BEAMS = 1`` the
+beam field reads zero and the payload beam id is ignored.
+
+Plan. One plan serves every beam. Validation refuses ``NDM`` above
+``NDM_MAX / 4`` (``CAUSE_NDM``) and a largest delay above ``2048 / 4 - 8``
+(``CAUSE_DELAY``). All beams switch at one point, the first batch boundary of
+any beam at normalization after the plan was accepted. A beam caught in the
+middle of a batch switches there too: its batch carries the new epoch, a
+partial decimation sum is dropped if ``DECIM`` changes, and its samples of
+that batch normalized before the switch fall inside the beam's blanking. Every
+batch completed before the switch point is searched with the old plan.
+``PENDING`` and ``BUSY`` clear once every unit has switched. Each beam is
+blanked after the switch, after its own reset and after its own
+resynchronization, for the same interval as the single beam.
+
+Registers. These exist only at ``BEAMS = 4``. At ``BEAMS = 1`` their
+addresses answer DECERR and the other bits read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [13:12] ``BEAMS - 1``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [19:16] storm per beam, [23:20] blanking per beam; ``STORM`` and
+       ``BLANK`` are their OR
+   * - 0x01C
+     - ``IRQ_BEAM``
+     - RO
+     - beam of the latest event of each per-beam source: [1:0]
+       ``STORM_START``, [3:2] ``STORM_END``, [5:4] ``CAND_OVERFLOW``, [7:6]
+       ``RESYNC``, [9:8] ``CAND_AVAIL``; of two beams in one cycle the lower
+   * - 0x020
+     - ``BEAM_SEL``
+     - RW
+     - [1:0] beam whose channels ``DEAD`` and ``SKFLAG`` show
+   * - 0x200-0x3FC
+     - ``BEAM_CNT[b][0..31]``
+     - RO
+     - counters of beam ``b`` at ``0x200 + 0x80 b + 4 i``, below
+
+The global counters count the events of all beams. The counters of one beam
+follow the global rules of saturation, clearing and read timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - counts, for its beam
+   * - 0-7
+     - as global counters 0-7 (``FE_SPECTRA`` to ``FE_STRAY``)
+   * - 8
+     - ``FE_SLOT_DROP``
+   * - 16-23
+     - as global counters 36-43 (``CL_CLUSTERS`` to ``CL_STORM_HITS``)
+
+Latency. A pulse triggers within ``W + 8`` decimated periods of its beam. The
+sweep of a beam's batch can wait behind the sweeps of the three other beams,
+so up to about 2.7 periods go to the sweep and its queue. This leaves less
+room for a spectrum held or lost in the pulse's batch than with one beam: the
+host keeps ``FE_TIMEOUT`` within 2.17 decimated periods at ``DECIM = 1`` and
+within 1.27 at ``DECIM = 8`` (still two positions of packet reordering at
+``DECIM = 1`` and the whole window at ``DECIM = 8``).
+
+Rates. Each beam may deliver one spectrum every ``6144 / DECIM`` cycles at
+the full build, as the single beam may. Normalization takes two channels per
+cycle before decimation, so four beams at ``DECIM = 8`` fit.
 
 Reset
 -----
