@@ -1227,3 +1227,15 @@ Concurrent requests
      - two pulses, separated by at least one low cycle
    * - two records ready for the release queue in one cycle
      - sent in ascending best time, ties to the lower DM index
+   * - ``BEAMS = 4``: records of several beams waiting for the candidate stream
+     - the beams' FIFOs are read round-robin, one record at a time, so the
+       order across beams is free and the order within a beam is kept
+   * - ``BEAMS = 4``: triggers of several beams in one cycle
+     - each bit of ``o_trig`` pulses on its own
+   * - ``BEAMS = 4``: events of one counter from several beams in one cycle
+     - the global counter adds them all, each beam's counter adds its own
+   * - ``BEAMS = 4``: events of one interrupt source from several beams in one cycle
+     - the status bit is set once and ``IRQ_BEAM`` shows the lowest of those beams
+   * - ``BEAMS = 4``: complete spectra of several beams waiting for normalization
+     - taken round-robin among the beams that have staging room, so the order
+       across beams is free
