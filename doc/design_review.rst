@@ -321,3 +321,85 @@ through it before it was built.
      - low
      - Tests check the restart instead.
      - ``model`` (``test_new_epoch_restarts_statistics_whatever_the_rate``)
+
+Four-beam build
+---------------
+
+The four-beam plan was reviewed in the same way by one reviewer with no part
+in it, hunting faults in ordinary operation, at limits, errors and mode
+changes, and against the budgets. Test names are those of
+``dv/tests/tests4.txt``; ``make test BEAMS=4 TEST=name`` runs one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FB-1
+     - Stream input at DECIM 1 with the beams back to back. One beam's counter
+       jumps by 8 and it holds the front end's first slot while its fills
+       pass; a second beam takes the other slot and ``tready`` falls. The
+       watchdogs of the two remaining beams then fill for spectra that are
+       waiting at the port, and those spectra are dropped as late. A legal
+       gap in one beam destroys real data in two clean beams.
+     - high
+     - The stream front end keeps two slots per beam in a RAM, ``tready``
+       stays high outside reset, and a spectrum whose beam has no free slot
+       is dropped and counted for that beam. A beam's watchdog sees the
+       arrival at its slots.
+     - ``fb_jump_decim1``, ``fb_jump_decim8``, ``fb_pkt_jump_decim1``,
+       ``fb_pkt_jump_decim8``, the ``srx`` unit bench
+   * - FB-2
+     - Four beams at DECIM 8 bring one spectrum each every 768 cycles, and
+       normalization at one channel per cycle needs 1,024 of them. The
+       backlog fills the input slots and every beam loses spectra.
+     - high
+     - At four beams the front end hands two channels per transfer and the
+       decimation sums take both in one cycle. After decimation one channel
+       per cycle is enough.
+     - ``fb_rate_decim1``, ``fb_rate_decim6``, ``fb_rate_decim8`` and their
+       packet forms
+   * - FB-3
+     - Repeated jumps of 8 in one beam queue its batches behind the others,
+       its next spectrum finds the staging full and the shared path stalls
+       every beam. A source stepping by 3 needs half the engine time alone.
+     - high
+     - Credits at the input of normalization: a beam's spectrum enters only
+       when that beam has staging room, counting what is already in flight,
+       and waits in, or is dropped from, its own input slots. Sweeps go
+       round-robin among beams with a complete batch.
+     - ``fb_step3``, ``fb_jumps8`` and their packet forms (the faulty beam
+       is not compared, because its drops depend on sweep timing)
+   * - FB-4
+     - A serpentine order shared by all beams flips a beam's sweep direction
+       whenever another beam stops or two sweeps swap, so a tie between
+       neighbouring trials changes the record's DM and no transaction-level
+       model can follow it.
+     - medium
+     - At four beams every sweep runs upward, and the accumulators load from
+       a base file of ``COEF * DM0`` during the turnaround. One beam keeps the
+       serpentine order.
+     - ``fb_stop_restart``, ``fb_pkt_stop_restart``, the ``dedisp`` unit bench
+   * - FB-5
+     - With the sink stalled, one beam flooding just under the storm limit
+       fills a shared candidate FIFO. Another beam's record is then dropped
+       and the next record, from the flooding beam, carries ``OVERFLOW``.
+     - medium
+     - One 32-record FIFO per beam, the four in one RAM, with per-beam
+       overflow counts and flags, read out round-robin. Cluster tables and
+       release queues are per beam too.
+     - ``fb_sink_stall_flood``, ``fb_pkt_sink_stall_flood``, the ``clus`` unit
+       bench
+   * - FB-6
+     - At DECIM 1, a spectrum held in the pulse's beam with three other
+       sweeps queued puts the trigger about 8.03 periods after the pulse,
+       past ``W + 8``.
+     - medium
+     - The host keeps ``FE_TIMEOUT`` within 2.17 decimated periods at DECIM 1
+       and 1.27 at DECIM 8. The interface specification gives these limits.
+     - ``fb_pkt_held_decim1``, ``fb_pkt_held_decim8`` (trigger bounds
+       checked)
