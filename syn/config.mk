@@ -7,9 +7,14 @@ export DESIGN_NICKNAME  = $(DESIGN_NAME)_layout
 export SDC_FILE         = $(IGZ_SYN_DIR)/igz_frb.sdc
 
 # SRAM MACROS
+# Every macro the RAM wrappers can pick, so that each build finds its own
 SRAM_LIB_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_LAYOUT     = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
-                  RM_IHPSG13_2P_256x16_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
+SRAM_LAYOUT     = RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
+                  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
+                  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+                  RM_IHPSG13_2P_256x16_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist \
+                  RM_IHPSG13_2P_512x16_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
+                  RM_IHPSG13_2P_1024x16_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist
 
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_LAYOUT),$(SRAM_LIB_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS       = $(foreach m,$(SRAM_LAYOUT),$(SRAM_LIB_DIR)/gds/$(m).gds)
