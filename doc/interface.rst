@@ -1119,7 +1119,9 @@ blanked after the switch, after its own reset and after its own
 resynchronization, for the same interval as the single beam.
 
 Registers. These exist only at ``BEAMS = 4``. At ``BEAMS = 1`` their
-addresses answer DECERR and the other bits read zero.
+addresses answer DECERR and the other bits read zero. ``IRQ_BEAM`` and
+``BEAM_SEL`` reset to zero, writes to ``IRQ_BEAM`` and to the beam counters
+are ignored with OKAY, and counter indices without a name read zero.
 
 .. list-table::
    :header-rows: 1
@@ -1131,7 +1133,7 @@ addresses answer DECERR and the other bits read zero.
    * - 0x004
      - ``BUILD``
      - RO
-     - [13:12] ``BEAMS - 1``
+     - [11:0] ``NCHAN``, [13:12] ``BEAMS - 1``, [31:16] ``NDM_MAX``
    * - 0x00C
      - ``STATUS``
      - RO
