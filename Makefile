@@ -66,11 +66,13 @@ elab:
 	done
 
 # FORMAL PROOFS
+# The jobs run side by side, and a failed job prints its log and fails the target
 formal:
-	@set -e; for job in dv/formal/*/*.sby; do \
-	    echo "prove $$job"; \
-	    sby -f -d build/formal/$$(basename $$job .sby) $$job; \
-	done
+	@ls dv/formal/*/*.sby | xargs -P $(JOBS) -I{} sh -c \
+	    'job={}; dir=build/formal/$$(basename $$job .sby); \
+	     sby -f -d $$dir $$job > /dev/null 2>&1; code=$$?; \
+	     echo "prove $$job: exit $$code"; \
+	     [ $$code -eq 0 ] || tail -n 30 $$dir/logfile.txt; exit $$code'
 
 # MODEL TARGETS
 model:
