@@ -55,28 +55,59 @@ foreach entry $bank_insts {
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient
 }
 
+set bank_height 0.0
+foreach entry $bank_insts {
+  set bank_height [expr {max($bank_height, [lindex [macro_size [lindex $entry 2]] 1])}]
+}
+
 # SIDE STACKS
 # Box and S/N memories stack on the left, the others on the right, each inset
-# from the edge to leave room for the ports. Pins face the gap below.
+# from the edge to leave room for the ports. Pins face the gap below. A stack
+# taller than the room between the bank rows continues in a second column,
+# further in, as the four-beam builds need.
 proc place_stack {entries side} {
-  global core_x0 core_x1 core_y0 core_y1 side_inset stack_gap
+  global core_x0 core_x1 core_y0 core_y1 side_inset stack_gap bank_gap bank_height edge_gap
+  set room_y0 [expr {$core_y0 + $edge_gap + $bank_height + $stack_gap}]
+  set room_y1 [expr {$core_y1 - $edge_gap - $bank_height - $stack_gap}]
+  set room [expr {$room_y1 - $room_y0}]
+
+  # Columns, each as tall as the room allows
+  set columns {}
+  set column {}
   set total [expr {-$stack_gap}]
-  foreach entry $entries {
+  foreach entry [lsort -index 0 $entries] {
     lassign [macro_size [lindex $entry 1]] width height
+    if {[llength $column] > 0 && $total + $stack_gap + $height > $room} {
+      lappend columns [list $total $column]
+      set column {}
+      set total [expr {-$stack_gap}]
+    }
+    lappend column $entry
     set total [expr {$total + $height + $stack_gap}]
   }
-  set y [expr {($core_y0 + $core_y1 + $total) / 2.0}]
-  foreach entry [lsort -index 0 $entries] {
-    set inst [lindex $entry 1]
-    lassign [macro_size $inst] width height
-    if {$side eq "left"} {
-      set x [expr {$core_x0 + $side_inset}]
-    } else {
-      set x [expr {$core_x1 - $side_inset - $width}]
+  if {[llength $column] > 0} {
+    lappend columns [list $total $column]
+  }
+
+  set offset 0.0
+  foreach item $columns {
+    lassign $item total column
+    set column_width 0.0
+    set y [expr {($room_y0 + $room_y1 + $total) / 2.0}]
+    foreach entry $column {
+      set inst [lindex $entry 1]
+      lassign [macro_size $inst] width height
+      set column_width [expr {max($column_width, $width)}]
+      if {$side eq "left"} {
+        set x [expr {$core_x0 + $side_inset + $offset}]
+      } else {
+        set x [expr {$core_x1 - $side_inset - $offset - $width}]
+      }
+      set y [expr {$y - $height}]
+      place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+      set y [expr {$y - $stack_gap}]
     }
-    set y [expr {$y - $height}]
-    place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
-    set y [expr {$y - $stack_gap}]
+    set offset [expr {$offset + $column_width + $bank_gap}]
   }
 }
 
