@@ -11,6 +11,8 @@ rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
 rtl/igz_fill_limit.sv
+rtl/igz_srx_beam.sv
+rtl/igz_srx_send.sv
 rtl/igz_srx.sv
 rtl/igz_norm_decim.sv
 rtl/igz_norm_stats.sv
