@@ -1,0 +1,593 @@
+// Unit testbench of the four-beam stream front end against a reference of the per-beam sequence rules.
+module tb_srx;
+  import igz_pkg::*;
+
+  // ==========================================================================
+  // SETTINGS
+  // ==========================================================================
+  localparam int NCHAN = TEST_NCHAN;
+  localparam int BEAMS = BEAMS_LIMIT;
+  localparam int BEATS = NCHAN / 8;
+  localparam int PAIRS = NCHAN / 2;
+  localparam int CREDITS = STAGE_SLOTS;
+  localparam longint CYCLE_LIMIT = 3_000_000;
+  localparam longint unsigned COUNT_MASK = (64'd1 << COUNT_W) - 1;
+
+  typedef enum int {
+    EV_SPECTRA,
+    EV_SHORT,
+    EV_LONG,
+    EV_LATE,
+    EV_GAP_FILL,
+    EV_TIMEOUT_FILL,
+    EV_RESYNC,
+    EV_STRAY,
+    EV_SLOT_DROP,
+    EV_COUNT
+  } ev_e;
+
+  typedef struct {
+    longint unsigned     count;
+    bit                  fill;
+    bit                  resync;
+    logic [NCHAN*8-1:0]  power;
+  } out_t;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                       clk;
+  logic                       rst_n;
+  logic                       tvalid;
+  logic                       tready;
+  logic [63:0]                tdata;
+  logic                       tlast;
+  logic [COUNT_W+BEAM_W-1:0]  tuser;
+  fe_cfg_t                    fe_cfg;
+  plan_t                      plan;
+  logic [BEAMS-1:0]           trig_pending;
+  logic [BEAMS-1:0]           beam_ready;
+  logic                       spec_valid;
+  logic                       spec_ready;
+  spec_t                      spec;
+  fe_ev_t [BEAMS-1:0]         ev;
+
+  igz_srx #(
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_spec_tvalid (tvalid),
+      .o_spec_tready (tready),
+      .i_spec_tdata  (tdata),
+      .i_spec_tlast  (tlast),
+      .i_spec_tuser  (tuser),
+      .i_fe_cfg      (fe_cfg),
+      .i_plan        (plan),
+      .i_plan_active (1'b0),
+      .i_trig_pending(trig_pending),
+      .i_beam_ready  (beam_ready),
+      .o_spec_valid  (spec_valid),
+      .i_spec_ready  (spec_ready),
+      .o_spec        (spec),
+      .o_ev          (ev)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // ERRORS AND TIME
+  // ==========================================================================
+  longint cycle;
+  int     errors;
+  int     multi_beam_event_cycles;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ==========================================================================
+  // REFERENCE
+  // ==========================================================================
+  int              gap_max;
+  int              resync_run;
+  int              period;
+  int              timeout;
+  bit              n_valid   [BEAMS];
+  longint unsigned next_n    [BEAMS];
+  bit              run_valid [BEAMS];
+  longint unsigned run_next  [BEAMS];
+  int              run_len   [BEAMS];
+  longint          deadline  [BEAMS];
+  int              wd_run    [BEAMS];
+  bit              frozen    [BEAMS];  // no credit since reset, so slots only fill
+  int              held      [BEAMS];  // spectra accepted while frozen
+  out_t            exp_q     [BEAMS][$];
+  int              exp_ev    [BEAMS][EV_COUNT];
+  int              got_ev    [BEAMS][EV_COUNT];
+
+  function automatic void ref_reset();
+    for (int b = 0; b < BEAMS; b++) begin
+      n_valid[b] = 0;
+      run_valid[b] = 0;
+      run_len[b] = 0;
+      wd_run[b] = 0;
+      held[b] = 0;
+      exp_q[b].delete();
+      for (int e = 0; e < EV_COUNT; e++) begin
+        exp_ev[b][e] = 0;
+        got_ev[b][e] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void push_fill(int b);
+    out_t item;
+    item.count = next_n[b];
+    item.fill = 1;
+    item.resync = 0;
+    item.power = '0;
+    exp_q[b].push_back(item);
+    next_n[b] = (next_n[b] + 1) & COUNT_MASK;
+  endfunction
+
+  function automatic void accept(int b, longint unsigned s, bit resync, logic [NCHAN*8-1:0] power);
+    out_t item;
+    item.count = s;
+    item.fill = 0;
+    item.resync = resync;
+    item.power = power;
+    exp_q[b].push_back(item);
+    n_valid[b] = 1;
+    next_n[b] = (s + 1) & COUNT_MASK;
+    run_valid[b] = 0;
+    run_len[b] = 0;
+    wd_run[b] = 0;
+    exp_ev[b][EV_SPECTRA]++;
+    if (resync) exp_ev[b][EV_RESYNC]++;
+    if (frozen[b]) held[b]++;
+  endfunction
+
+  // A whole spectrum whose last beat was taken in cycle last
+  function automatic void ref_complete(int b, longint unsigned s, logic [NCHAN*8-1:0] power,
+                                       longint last);
+    longint unsigned diff;
+    diff = (s - next_n[b]) & COUNT_MASK;
+    deadline[b] = last + 1 + period + timeout;
+    if (!n_valid[b] || diff == 0) begin
+      accept(b, s, 0, power);
+    end else if (diff >= COUNT_MASK - 7) begin
+      exp_ev[b][EV_LATE]++;
+      run_valid[b] = 0;
+      run_len[b] = 0;
+    end else if (diff <= gap_max) begin
+      for (int k = 0; k < diff; k++) begin
+        push_fill(b);
+        exp_ev[b][EV_GAP_FILL]++;
+      end
+      accept(b, s, 0, power);
+    end else if (run_valid[b] && s == run_next[b]) begin
+      if (run_len[b] + 1 >= ((resync_run == 0) ? 1 : resync_run)) begin
+        accept(b, s, 1, power);
+      end else begin
+        run_len[b]++;
+        run_next[b] = (s + 1) & COUNT_MASK;
+        exp_ev[b][EV_STRAY]++;
+      end
+    end else begin
+      run_valid[b] = 1;
+      run_len[b] = 0;
+      run_next[b] = (s + 1) & COUNT_MASK;
+      exp_ev[b][EV_STRAY]++;
+    end
+  endfunction
+
+  // Watchdog of every beam, one step per cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        if (period != 0 && n_valid[b] && cycle >= deadline[b] &&
+            (wd_run[b] < gap_max || trig_pending[b])) begin
+          push_fill(b);
+          exp_ev[b][EV_TIMEOUT_FILL]++;
+          wd_run[b]++;
+          deadline[b] = cycle + period;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // NORM SIDE: CREDITS, READY AND CHECKS
+  // ==========================================================================
+  int              credits       [BEAMS];
+  bit              credit_return [BEAMS];
+  int              ready_percent;
+  bit              in_spec;
+  int              cur_beam;
+  int              cur_pair;
+  out_t            cur;
+  longint unsigned received      [BEAMS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_spec = 0;
+      beam_ready <= '0;
+    end else begin
+      // Transfers
+      if (spec_valid && spec_ready) begin
+        int b;
+        b = int'(spec.beam);
+        if (!in_spec) begin
+          if (!spec.first) fail("transfer outside a spectrum without first");
+          if (credits[b] <= 0) fail($sformatf("beam %0d started without credit", b));
+          credits[b]--;
+          in_spec = 1;
+          cur_beam = b;
+          cur_pair = 0;
+          cur.count = spec.count;
+          cur.fill = spec.fill;
+          cur.resync = spec.resync;
+          cur.power = '0;
+        end else begin
+          if (spec.first) fail("first inside a spectrum");
+          if (b != cur_beam) fail($sformatf("beam %0d inside a spectrum of beam %0d", b, cur_beam));
+          if (spec.count != cur.count || spec.fill != cur.fill || spec.resync != cur.resync)
+            fail("spectrum fields change inside a spectrum");
+        end
+        cur.power[16*cur_pair+:8] = spec.power;
+        cur.power[16*cur_pair+8+:8] = spec.power_hi;
+        if (spec.last != (cur_pair == PAIRS - 1)) fail("last not on the last pair");
+        cur_pair++;
+        if (spec.last) begin
+          in_spec = 0;
+          received[cur_beam]++;
+          if (exp_q[cur_beam].size() == 0) begin
+            fail($sformatf("beam %0d: unexpected spectrum %0h fill %0d", cur_beam, cur.count,
+                           cur.fill));
+          end else begin
+            out_t want;
+            want = exp_q[cur_beam].pop_front();
+            if (want.count != cur.count || want.fill != cur.fill || want.resync != cur.resync ||
+                want.power != cur.power)
+              fail($sformatf("beam %0d: got %0h fill %0d resync %0d, want %0h fill %0d resync %0d%s",
+                             cur_beam, cur.count, cur.fill, cur.resync, want.count, want.fill,
+                             want.resync, (want.power != cur.power) ? ", powers differ" : ""));
+          end
+        end
+      end
+
+      // Staging drains at random
+      for (int b = 0; b < BEAMS; b++) begin
+        if (credit_return[b] && credits[b] < CREDITS && $urandom_range(15) == 0) credits[b]++;
+        beam_ready[b] <= (credits[b] > 0);
+      end
+    end
+    spec_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Events and the ready rule
+  bit live_seen;
+  always @(posedge clk) begin
+    int firing;
+    live_seen <= rst_n;
+    if (rst_n && live_seen && !tready) fail("tready low outside reset");
+    if (rst_n) begin
+      firing = 0;
+      for (int b = 0; b < BEAMS; b++) begin
+        got_ev[b][EV_SPECTRA] += ev[b].spectra;
+        got_ev[b][EV_SHORT] += ev[b].short_spec;
+        got_ev[b][EV_LONG] += ev[b].long_spec;
+        got_ev[b][EV_LATE] += ev[b].late;
+        got_ev[b][EV_GAP_FILL] += ev[b].gap_fill;
+        got_ev[b][EV_TIMEOUT_FILL] += ev[b].timeout_fill;
+        got_ev[b][EV_RESYNC] += ev[b].resync;
+        got_ev[b][EV_STRAY] += ev[b].stray;
+        got_ev[b][EV_SLOT_DROP] += ev[b].slot_drop;
+        firing += (ev[b] != '0);
+      end
+      if (firing > 1) multi_beam_event_cycles++;
+    end
+  end
+
+  // ==========================================================================
+  // SOURCE
+  // ==========================================================================
+  longint unsigned src [BEAMS];  // next counter of each beam's source
+  int              idle_percent;
+
+  function automatic int queued_data(int b);
+    int n;
+    n = 0;
+    for (int i = 0; i < exp_q[b].size(); i++) n += !exp_q[b][i].fill;
+    return n;
+  endfunction
+
+  // One spectrum of nbeats beats; BEATS is whole, fewer is short, more is long
+  task automatic send(int b, longint unsigned s, int nbeats = BEATS);
+    logic [NCHAN*8-1:0] power;
+    bit dropped;
+    s &= COUNT_MASK;
+    // A beam with credit has a free slot once at most one of its spectra waits
+    if (!frozen[b]) begin
+      while (queued_data(b) > 1) @(negedge clk);
+    end
+    dropped = frozen[b] && held[b] >= 2;
+    for (int k = 0; k < NCHAN * 8; k += 32) power[k+:32] = $urandom;
+    for (int beat = 0; beat < nbeats; beat++) begin
+      @(negedge clk);
+      while ($urandom_range(99) < idle_percent) begin
+        tvalid = 0;
+        @(negedge clk);
+      end
+      tvalid = 1;
+      tdata = (beat < BEATS) ? power[64*beat+:64] : 64'($urandom);
+      tlast = (beat == nbeats - 1);
+      tuser = {beam_t'(b), count_t'(s)};
+      @(posedge clk);
+      while (!tready) @(posedge clk);
+    end
+    if (dropped) exp_ev[b][EV_SLOT_DROP]++;
+    else if (nbeats < BEATS) exp_ev[b][EV_SHORT]++;
+    else if (nbeats > BEATS) exp_ev[b][EV_LONG]++;
+    else ref_complete(b, s, power, cycle);
+    @(negedge clk);
+    tvalid = 0;
+  endtask
+
+  task automatic idle(int cycles);
+    tvalid = 0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic start_phase(string name, int gap, int run, int per, int tmo, bit [BEAMS-1:0] no_credit);
+    $display("phase %s", name);
+    rst_n = 0;
+    tvalid = 0;
+    tlast = 0;
+    tdata = '0;
+    tuser = '0;
+    trig_pending = '0;
+    gap_max = gap;
+    resync_run = run;
+    period = per;
+    timeout = tmo;
+    fe_cfg = '0;
+    fe_cfg.gap_fill_max = 4'(gap);
+    fe_cfg.resync_run = 4'(run);
+    fe_cfg.period = 24'(per);
+    fe_cfg.timeout = 24'(tmo);
+    ref_reset();
+    for (int b = 0; b < BEAMS; b++) begin
+      frozen[b] = no_credit[b];
+      credits[b] = no_credit[b] ? 0 : CREDITS;
+      credit_return[b] = !no_credit[b];
+      src[b] = {$urandom, $urandom} & COUNT_MASK;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic thaw(int b);
+    frozen[b] = 0;
+    credit_return[b] = 1;
+  endtask
+
+  // Waits until every expected spectrum has left, then compares the events
+  task automatic end_phase(int settle = 200);
+    int waited;
+    waited = 0;
+    idle(settle);
+    for (int b = 0; b < BEAMS; b++) begin
+      while (exp_q[b].size() != 0 && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (exp_q[b].size() != 0) fail($sformatf("beam %0d: %0d spectra never sent", b, exp_q[b].size()));
+    end
+    idle(50);
+    for (int b = 0; b < BEAMS; b++) begin
+      for (int e = 0; e < EV_COUNT; e++) begin
+        if (got_ev[b][e] != exp_ev[b][e])
+          fail($sformatf("beam %0d: event %s counted %0d, want %0d", b, ev_e'(e).name(),
+                         got_ev[b][e], exp_ev[b][e]));
+      end
+      $display("  beam %0d: %0d spectra out, %0d accepted, %0d gap fills, %0d timeout fills, %0d stray, %0d slot drops",
+               b, received[b], exp_ev[b][EV_SPECTRA], exp_ev[b][EV_GAP_FILL],
+               exp_ev[b][EV_TIMEOUT_FILL], exp_ev[b][EV_STRAY], exp_ev[b][EV_SLOT_DROP]);
+      received[b] = 0;
+    end
+  endtask
+
+  // ==========================================================================
+  // PHASES
+  // ==========================================================================
+  // Beams interleave whole spectra at random, with late, duplicate, gapped,
+  // short and long spectra in every beam
+  task automatic phase_interleave();
+    start_phase("interleave", 4, 2, 0, 0, '0);
+    src[1] = COUNT_MASK - 20;  // crosses the wrap of the counter
+    for (int i = 0; i < 400; i++) begin
+      int b;
+      int action;
+      b = $urandom_range(BEAMS - 1);
+      action = $urandom_range(99);
+      if (action < 70) begin
+        send(b, src[b]);
+        src[b]++;
+      end else if (action < 78) begin
+        send(b, (src[b] - 1 - $urandom_range(7)) & COUNT_MASK);
+      end else if (action < 86) begin
+        src[b] += 1 + $urandom_range(3);
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+      end else if (action < 93) begin
+        send(b, src[b] & COUNT_MASK, 1 + $urandom_range(BEATS - 2));
+      end else begin
+        send(b, src[b] & COUNT_MASK, BEATS + 1 + $urandom_range(2));
+      end
+      idle($urandom_range(6));
+    end
+    end_phase();
+  endtask
+
+  // Beam 2 restarts its numbering and resynchronizes, beam 0 sends one stray
+  // counter, beams 1 and 3 stay in sequence
+  task automatic phase_resync();
+    start_phase("resync", 8, 3, 0, 0, '0);
+    for (int k = 0; k < 30; k++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        if (b == 2 && k == 10) src[2] = src[2] + 1000;
+        if (b == 0 && k == 12) begin
+          send(0, (src[0] + 500) & COUNT_MASK);
+        end else begin
+          send(b, src[b] & COUNT_MASK);
+          src[b]++;
+        end
+        idle($urandom_range(4));
+      end
+    end
+    end_phase();
+    for (int b = 0; b < BEAMS; b++) begin
+      if (exp_ev[b][EV_GAP_FILL] != 0 || exp_ev[b][EV_LATE] != 0)
+        fail($sformatf("beam %0d: resync phase expects no fill and no late", b));
+    end
+    if (exp_ev[2][EV_RESYNC] != 1 || exp_ev[2][EV_STRAY] != 3) fail("beam 2 should resync after 3 strays");
+    if (exp_ev[0][EV_STRAY] != 1 || exp_ev[0][EV_RESYNC] != 0) fail("beam 0 should drop one stray");
+  endtask
+
+  // Beam 3 has no credit, so its two slots fill and later spectra are dropped
+  // and counted for beam 3 alone, while the other beams carry on
+  task automatic phase_drops();
+    start_phase("drops", 4, 2, 0, 0, 4'b1000);
+    for (int k = 0; k < 12; k++) begin
+      for (int b = 0; b < 3; b++) begin
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+        idle($urandom_range(8));
+      end
+      if (k < 3) begin
+        send(3, src[3] & COUNT_MASK);
+        src[3]++;
+      end else if (k == 3) begin
+        send(3, (src[3] - 1) & COUNT_MASK);  // dropped before it is classified
+      end else if (k == 4) begin
+        send(3, src[3] & COUNT_MASK, 2);  // short, but dropped first
+      end else if (k == 5) begin
+        send(3, src[3] & COUNT_MASK);
+        src[3]++;
+      end
+    end
+    idle(300);
+    for (int b = 0; b < 3; b++) begin
+      if (exp_q[b].size() != 0) fail($sformatf("beam %0d held up by beam 3", b));
+    end
+    if (received[3] != 0) fail("beam 3 sent without credit");
+    if (exp_q[3].size() != 2) fail($sformatf("beam 3 holds %0d spectra, want 2", exp_q[3].size()));
+    thaw(3);
+    credits[3] = CREDITS;
+    for (int k = 0; k < 8; k++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+        idle($urandom_range(8));
+      end
+    end
+    end_phase();
+    if (exp_ev[3][EV_SLOT_DROP] != 4 || exp_ev[3][EV_GAP_FILL] != 2)
+      fail("beam 3 should drop 4 spectra and fill 2");
+    for (int b = 0; b < 3; b++) begin
+      if (exp_ev[b][EV_SLOT_DROP] != 0) fail($sformatf("beam %0d dropped", b));
+    end
+  endtask
+
+  // Sources every period; beam 1 stops for seven periods and comes back
+  // renumbered past the fill limit, beam 0 stops for six with a cluster
+  // pending and is filled to the spectrum, beams 2 and 3 run clean.
+  task automatic phase_watchdog();
+    localparam int PER = 400;
+    localparam int TMO = 200;
+    longint t0;
+    start_phase("watchdog", 3, 2, PER, TMO, '0);
+    t0 = cycle + 20;
+    for (int k = 0; k < 24; k++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        longint due;
+        due = t0 + k * PER + b * 90 + $urandom_range(30);
+        while (cycle < due) @(negedge clk);
+        trig_pending[0] = (k >= 2 && k < 10);
+        if (!(b == 1 && k >= 5 && k < 12) && !(b == 0 && k >= 3 && k < 9)) begin
+          send(b, src[b] & COUNT_MASK);
+        end
+        src[b]++;
+      end
+    end
+    trig_pending = '0;
+    // Every beam then times out to the fill limit
+    end_phase(PER + TMO + 4 * PER);
+    if (exp_ev[0][EV_TIMEOUT_FILL] != 6 + 3 || exp_ev[0][EV_STRAY] != 0)
+      fail("beam 0 should be filled through its outage");
+    if (exp_ev[1][EV_TIMEOUT_FILL] != 3 + 3 || exp_ev[1][EV_RESYNC] != 1)
+      fail("beam 1 should stop filling at the limit and resynchronize");
+    for (int b = 2; b < BEAMS; b++) begin
+      if (exp_ev[b][EV_TIMEOUT_FILL] != 3) fail($sformatf("beam %0d filled before the end", b));
+    end
+  endtask
+
+  // Random beams, fast sources and backpressure, with credit withheld at
+  // times, checked against the reference as long as no slot is full
+  task automatic phase_busy();
+    start_phase("busy", 8, 1, 0, 0, '0);
+    ready_percent = 50;
+    idle_percent = 20;
+    for (int i = 0; i < 300; i++) begin
+      int b;
+      b = $urandom_range(BEAMS - 1);
+      if ($urandom_range(9) == 0) begin
+        src[b] += 1 + $urandom_range(9);
+      end
+      send(b, src[b] & COUNT_MASK);
+      src[b]++;
+    end
+    end_phase();
+    ready_percent = 90;
+    idle_percent = 0;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+    errors = 0;
+    cycle = 0;
+    multi_beam_event_cycles = 0;
+    ready_percent = 90;
+    idle_percent = 0;
+    plan = '0;
+    spec_ready = 1;
+    for (int b = 0; b < BEAMS; b++) received[b] = 0;
+
+    phase_interleave();
+    phase_resync();
+    phase_drops();
+    phase_watchdog();
+    phase_busy();
+
+    $display("cycles with events of several beams: %0d", multi_beam_event_cycles);
+    if (multi_beam_event_cycles == 0) fail("no cycle with events of several beams");
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
