@@ -333,6 +333,24 @@ module igz_srx_send
   a_buffer_not_full_on_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tag_valid_r |-> (word_count_r < HELD_W'(HELD)) || pop);
+  // Round robin: a waiting beam sees fewer than BEAMS choices of other beams
+  int unsigned passed[BEAMS];
+
+  always @(posedge i_clk) begin
+    for (int unsigned b = 0; b < BEAMS; b++) begin
+      if (!i_rst_n || !eligible[b] || (choice_load && pick_valid && (pick_beam == beam_t'(b)))) begin
+        passed[b] <= 0;
+      end else if (choice_load && pick_valid) begin
+        passed[b] <= passed[b] + 1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_fair
+    a_round_robin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed[b] < BEAMS);
+  end
+
   if (BEAMS != 2 ** BEAM_W) begin : g_bad_beams
     $error("igz_srx_send: BEAMS must be %0d", 2 ** BEAM_W);
   end

@@ -190,11 +190,14 @@ module tb_srx;
     end
   endfunction
 
-  // Watchdog of every beam, one step per cycle
+  // Watchdog of every beam, one step per cycle. It rests while both slots of
+  // the beam are full.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < BEAMS; b++) begin
-        if (period != 0 && n_valid[b] && cycle >= deadline[b] &&
+        if (frozen[b] && held[b] >= 2) begin
+          deadline[b]++;
+        end else if (period != 0 && n_valid[b] && cycle >= deadline[b] &&
             (wd_run[b] < gap_max || trig_pending[b])) begin
           push_fill(b);
           exp_ev[b][EV_TIMEOUT_FILL]++;
@@ -518,6 +521,7 @@ module tb_srx;
     localparam int TMO = 200;
     longint t0;
     start_phase("watchdog", 3, 2, PER, TMO, '0);
+    ready_percent = 30;
     t0 = cycle + 20;
     for (int k = 0; k < 24; k++) begin
       for (int b = 0; b < BEAMS; b++) begin
@@ -540,6 +544,37 @@ module tb_srx;
       fail("beam 1 should stop filling at the limit and resynchronize");
     for (int b = 2; b < BEAMS; b++) begin
       if (exp_ev[b][EV_TIMEOUT_FILL] != 3) fail($sformatf("beam %0d filled before the end", b));
+    end
+    ready_percent = 90;
+  endtask
+
+  // Beam 3 has no credit while its source runs on, so its slots fill, its
+  // spectra are dropped and its watchdog rests. Once credit comes, the
+  // dropped counters become gap fills and no timeout fill is made.
+  task automatic phase_frozen_watchdog();
+    localparam int PER = 300;
+    localparam int TMO = 100;
+    longint t0;
+    start_phase("frozen watchdog", 8, 2, PER, TMO, 4'b1000);
+    t0 = cycle + 20;
+    for (int k = 0; k < 12; k++) begin
+      if (k == 8) begin
+        thaw(3);
+        credits[3] = CREDITS;
+      end
+      for (int b = 0; b < BEAMS; b++) begin
+        longint due;
+        due = t0 + k * PER + b * 70 + $urandom_range(20);
+        while (cycle < due) @(negedge clk);
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+      end
+    end
+    end_phase(PER + TMO + 8 * PER);
+    if (exp_ev[3][EV_SLOT_DROP] != 6 || exp_ev[3][EV_GAP_FILL] != 6)
+      fail("beam 3 should drop 6 spectra and fill them as a gap");
+    for (int b = 0; b < BEAMS; b++) begin
+      if (exp_ev[b][EV_TIMEOUT_FILL] != 8) fail($sformatf("beam %0d filled before the end", b));
     end
   endtask
 
@@ -581,6 +616,7 @@ module tb_srx;
     phase_resync();
     phase_drops();
     phase_watchdog();
+    phase_frozen_watchdog();
     phase_busy();
 
     $display("cycles with events of several beams: %0d", multi_beam_event_cycles);
