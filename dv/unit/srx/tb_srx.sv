@@ -224,6 +224,7 @@ module tb_srx;
     if (!rst_n) begin
       in_spec = 0;
       beam_ready <= '0;
+      for (int b = 0; b < BEAMS; b++) credits[b] = frozen[b] ? 0 : CREDITS;
     end else begin
       // Transfers
       if (spec_valid && spec_ready) begin
@@ -342,6 +343,32 @@ module tb_srx;
     else if (nbeats < BEATS) exp_ev[b][EV_SHORT]++;
     else if (nbeats > BEATS) exp_ev[b][EV_LONG]++;
     else ref_complete(b, s, power, cycle);
+    @(negedge clk);
+    tvalid = 0;
+  endtask
+
+  // A spectrum cut by a reset after beat cut_after, with the beats left held
+  // on the input through reset and the cycle after it. They arrive as a
+  // short spectrum of the same beam.
+  task automatic send_cut(int b, longint unsigned s, int cut_after);
+    logic [NCHAN*8-1:0] power;
+    for (int k = 0; k < NCHAN * 8; k += 32) power[k+:32] = $urandom;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      @(negedge clk);
+      tvalid = 1;
+      tdata = power[64*beat+:64];
+      tlast = (beat == BEATS - 1);
+      tuser = {beam_t'(b), count_t'(s)};
+      if (beat == cut_after + 1) begin
+        rst_n = 0;
+        repeat (3) @(negedge clk);
+        ref_reset();
+        rst_n = 1;
+      end
+      @(posedge clk);
+      while (!tready) @(posedge clk);
+    end
+    exp_ev[b][EV_SHORT]++;
     @(negedge clk);
     tvalid = 0;
   endtask
@@ -598,6 +625,25 @@ module tb_srx;
     idle_percent = 0;
   endtask
 
+  // Resets in mid-traffic, with spectra of every beam waiting in their slots
+  // and on the output, each followed by clean traffic from new counters
+  task automatic phase_reset();
+    start_phase("reset", 4, 2, 0, 0, '0);
+    ready_percent = 40;
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 12; i++) begin
+        int b;
+        b = $urandom_range(BEAMS - 1);
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+      end
+      send_cut($urandom_range(BEAMS - 1), src[0], $urandom_range(BEATS - 2));
+      for (int b = 0; b < BEAMS; b++) src[b] = {$urandom, $urandom} & COUNT_MASK;
+    end
+    end_phase();
+    ready_percent = 90;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -617,6 +663,7 @@ module tb_srx;
     phase_drops();
     phase_watchdog();
     phase_frozen_watchdog();
+    phase_reset();
     phase_busy();
 
     $display("cycles with events of several beams: %0d", multi_beam_event_cycles);
