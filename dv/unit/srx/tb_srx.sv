@@ -219,6 +219,9 @@ module tb_srx;
   int              cur_pair;
   out_t            cur;
   longint unsigned received      [BEAMS];
+  longint          first_transfer;
+  longint          last_transfer;
+  int              transfers;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -230,6 +233,9 @@ module tb_srx;
       if (spec_valid && spec_ready) begin
         int b;
         b = int'(spec.beam);
+        if (transfers == 0) first_transfer = cycle;
+        last_transfer = cycle;
+        transfers++;
         if (!in_spec) begin
           if (!spec.first) fail("transfer outside a spectrum without first");
           if (credits[b] <= 0) fail($sformatf("beam %0d started without credit", b));
@@ -307,6 +313,7 @@ module tb_srx;
   // ==========================================================================
   longint unsigned src [BEAMS];  // next counter of each beam's source
   int              idle_percent;
+  bit              pace;  // wait for a free slot rather than risk a drop
 
   function automatic int queued_data(int b);
     int n;
@@ -321,7 +328,7 @@ module tb_srx;
     bit dropped;
     s &= COUNT_MASK;
     // A beam with credit has a free slot once at most one of its spectra waits
-    if (!frozen[b]) begin
+    if (pace && !frozen[b]) begin
       while (queued_data(b) > 1) @(negedge clk);
     end
     dropped = frozen[b] && held[b] >= 2;
@@ -637,10 +644,66 @@ module tb_srx;
         send(b, src[b] & COUNT_MASK);
         src[b]++;
       end
-      send_cut($urandom_range(BEAMS - 1), src[0], $urandom_range(BEATS - 2));
-      for (int b = 0; b < BEAMS; b++) src[b] = {$urandom, $urandom} & COUNT_MASK;
+      if (round < 5) begin
+        send_cut($urandom_range(BEAMS - 1), src[0], $urandom_range(BEATS - 2));
+        for (int b = 0; b < BEAMS; b++) src[b] = {$urandom, $urandom} & COUNT_MASK;
+      end
     end
     end_phase();
+    ready_percent = 90;
+  endtask
+
+  // Beam 0 jumps by GAP_FILL_MAX and sends nine spectra at once while the
+  // others run at a short period: the clean beams lose nothing and get no
+  // timeout fill, because their watchdogs see arrivals at the slots
+  task automatic phase_jump();
+    localparam int PER = 200;
+    localparam int TMO = 60;
+    longint t0;
+    start_phase("jump", 8, 2, PER, TMO, '0);
+    pace = 0;
+    ready_percent = 100;
+    t0 = cycle + 20;
+    for (int k = 0; k < 16; k++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        longint due;
+        due = t0 + k * PER + b * 45 + $urandom_range(15);
+        while (cycle < due) @(negedge clk);
+        if (b == 0 && k == 5) src[0] += 8;
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+      end
+    end
+    end_phase(PER + TMO + 8 * PER);
+    if (exp_ev[0][EV_GAP_FILL] != 8) fail("beam 0 should be gap filled");
+    for (int b = 0; b < BEAMS; b++) begin
+      if (exp_ev[b][EV_TIMEOUT_FILL] != 8 || got_ev[b][EV_SLOT_DROP] != 0)
+        fail($sformatf("beam %0d filled or dropped before the end", b));
+    end
+    pace = 1;
+    ready_percent = 90;
+  endtask
+
+  // Two spectra of every beam wait for credit, then all credit comes at
+  // once: the eight spectra leave with no idle cycle between them
+  task automatic phase_throughput();
+    start_phase("throughput", 4, 2, 0, 0, 4'b1111);
+    ready_percent = 100;
+    for (int k = 0; k < 2; k++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        send(b, src[b] & COUNT_MASK);
+        src[b]++;
+      end
+    end
+    idle(50);
+    transfers = 0;
+    for (int b = 0; b < BEAMS; b++) begin
+      thaw(b);
+      credits[b] = CREDITS;
+    end
+    end_phase();
+    if (transfers != 2 * BEAMS * PAIRS || last_transfer - first_transfer != transfers - 1)
+      fail($sformatf("%0d transfers in %0d cycles", transfers, last_transfer - first_transfer + 1));
     ready_percent = 90;
   endtask
 
@@ -654,6 +717,8 @@ module tb_srx;
     multi_beam_event_cycles = 0;
     ready_percent = 90;
     idle_percent = 0;
+    pace = 1;
+    transfers = 0;
     plan = '0;
     spec_ready = 1;
     for (int b = 0; b < BEAMS; b++) received[b] = 0;
@@ -664,6 +729,8 @@ module tb_srx;
     phase_watchdog();
     phase_frozen_watchdog();
     phase_reset();
+    phase_jump();
+    phase_throughput();
     phase_busy();
 
     $display("cycles with events of several beams: %0d", multi_beam_event_cycles);
