@@ -95,9 +95,9 @@ module igz_srx
     end
   end
 
-  // One beam holds the input back when both its slots are full. Several beams
-  // never do: a spectrum whose beam has no free slot is dropped instead, so
-  // one beam never stalls another.
+  // A single beam holds the input while both its slots are full. With several
+  // beams a spectrum whose beam has no free slot is dropped instead, so one
+  // beam never stalls another.
   assign tready = (BEAMS > 1) ? live_r : (live_r && slot_free[0]);
   assign o_spec_tready = tready;
 
