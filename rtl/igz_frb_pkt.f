@@ -17,6 +17,7 @@ rtl/igz_prx_deadline.sv
 rtl/igz_prx_seq.sv
 rtl/igz_prx_release.sv
 rtl/igz_prx_win.sv
+rtl/igz_prx_beams.sv
 rtl/igz_prx.sv
 rtl/igz_norm_decim.sv
 rtl/igz_norm_stats.sv

@@ -4,6 +4,7 @@ module igz_prx_parse
 #(
     parameter int unsigned NCHAN = 256,
     parameter int unsigned SLOTS = 16,
+    parameter int unsigned BEAMS = 1,
     localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned SLOT_WORDS = NCHAN / 8,
     localparam int unsigned SLOT_WORD_W = $clog2(SLOT_WORDS),
@@ -27,6 +28,7 @@ module igz_prx_parse
     input  logic                      i_free_valid,
     input  logic    [     SLOT_W-1:0] i_free_slot,
     // SLOT WRITES AND DECISIONS
+    output beam_t                     o_beam,          // beam of the claim and the writes
     output logic                      o_claim,
     output logic                      o_wr_valid,
     output logic    [SLOT_WORD_W-1:0] o_wr_word,
@@ -35,6 +37,7 @@ module igz_prx_parse
     output logic                      o_done_ok,
     output logic                      o_done_claimed,
     output logic    [    COUNT_W-1:0] o_done_seq,
+    output beam_t                     o_done_beam,
     // EVENTS
     output pkt_ev_t                   o_ev
 );
@@ -56,7 +59,7 @@ module igz_prx_parse
   localparam logic [BEAT_W-1:0] BEAT_IP = BEAT_W'(2);  // total length, fragment, protocol
   localparam logic [BEAT_W-1:0] BEAT_ADDR = BEAT_W'(3);  // checksum, destination address high half
   localparam logic [BEAT_W-1:0] BEAT_UDP = BEAT_W'(4);  // address low half, port, UDP length
-  localparam logic [BEAT_W-1:0] BEAT_MAGIC = BEAT_W'(5);  // magic and version
+  localparam logic [BEAT_W-1:0] BEAT_MAGIC = BEAT_W'(5);  // magic, version and beam id
   localparam logic [BEAT_W-1:0] BEAT_COUNT = BEAT_W'(6);  // channel count, sequence high bytes
   localparam logic [BEAT_W-1:0] BEAT_SEQ = BEAT_W'(7);  // sequence low bytes, channels 0 to 5
   localparam logic [BEAT_W-1:0] BEAT_WORD0 = BEAT_W'(8);  // completes payload word 0
@@ -84,9 +87,10 @@ module igz_prx_parse
     RULE_PROTO     = 6,
     RULE_DST       = 7,
     RULE_LEN_IP    = 8,
-    RULE_PAYLOAD   = 9
+    RULE_PAYLOAD   = 9,
+    RULE_BEAM      = 10
   } rule_e;
-  localparam int unsigned RULES = 10;
+  localparam int unsigned RULES = 11;
 
   // ==========================================================================
   // INPUT REGISTER
@@ -163,6 +167,8 @@ module igz_prx_parse
   logic                   version_ok_r;
   logic                   chan_ok_r;
   count_t                 seq_r;
+  logic                   beam_ok;
+  beam_t                  beam;
   logic   [   FRAG_W-1:0] frag_field;
   logic                   fields_ok;
 
@@ -171,7 +177,7 @@ module igz_prx_parse
   // Every field but the checksum, all known by the sequence beat
   assign fields_ok = ethertype_ok_r && ip_hdr_ok_r && total_len_ok_r && fragment_ok_r &&
       proto_ok_r && dst_high_ok_r && dst_low_ok_r && port_ok_r && udp_len_ok_r && magic_ok_r &&
-      version_ok_r && chan_ok_r;
+      version_ok_r && chan_ok_r && beam_ok;
 
   always_ff @(posedge i_clk) begin
     dst_ip_r   <= i_fe_cfg.dst_ip;
@@ -225,6 +231,34 @@ module igz_prx_parse
       end
     end
   end
+
+  // Beam id, ignored in the single-beam build
+  if (BEAMS > 1) begin : g_beam
+    logic  beam_ok_r;
+    beam_t beam_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beam_ok_r <= 1'b0;
+      end else if (at_beat(BEAT_MAGIC)) begin
+        beam_ok_r <= (beat_bytes[7] < 8'(BEAMS));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (at_beat(BEAT_MAGIC)) begin
+        beam_r <= beam_t'(beat_bytes[7]);
+      end
+    end
+
+    assign beam_ok = beam_ok_r;
+    assign beam = beam_r;
+  end else begin : g_one_beam
+    assign beam_ok = 1'b1;
+    assign beam = '0;
+  end
+
+  assign o_beam = beam;
 
   // ==========================================================================
   // HEADER CHECKSUM
@@ -395,6 +429,7 @@ module igz_prx_parse
   logic [RULES-1:0] fail_r;
   logic cause_claimed_r;
   count_t cause_seq_r;
+  beam_t cause_beam_r;
 
   always_comb begin
     fail_now = '0;
@@ -409,6 +444,7 @@ module igz_prx_parse
     // A correct total length makes "shorter than 14 plus it" a constant
     fail_now[RULE_LEN_IP] = !total_len_ok_r || !udp_len_ok_r || (end_len_r < LEN_FULL);
     fail_now[RULE_PAYLOAD] = !(magic_ok_r && version_ok_r && chan_ok_r);
+    fail_now[RULE_BEAM] = !beam_ok;
   end
 
   always_ff @(posedge i_clk) begin
@@ -425,6 +461,7 @@ module igz_prx_parse
     if (end_valid_r) begin
       fail_r <= fail_now;
       cause_seq_r <= seq_r;
+      cause_beam_r <= beam;
     end
   end
 
@@ -437,6 +474,7 @@ module igz_prx_parse
   logic done_ok_r;
   logic done_claimed_r;
   count_t done_seq_r;
+  beam_t done_beam_r;
   pkt_ev_t ev_r;
 
   // Lowest set bit
@@ -455,6 +493,7 @@ module igz_prx_parse
       ev_nxt.proto = first_fail[RULE_PROTO];
       ev_nxt.dst = first_fail[RULE_DST];
       ev_nxt.payload = first_fail[RULE_PAYLOAD];
+      ev_nxt.beam_id = first_fail[RULE_BEAM];
     end
   end
 
@@ -464,13 +503,15 @@ module igz_prx_parse
       done_ok_r <= 1'b0;
       done_claimed_r <= 1'b0;
       done_seq_r <= '0;
+      done_beam_r <= '0;
       ev_r <= '0;
     end else begin
       done_r <= cause_valid_r;
       done_ok_r <= cause_valid_r && (fail_r == '0);
       done_claimed_r <= cause_claimed_r;
       if (cause_valid_r) begin
-        done_seq_r <= cause_seq_r;
+        done_seq_r  <= cause_seq_r;
+        done_beam_r <= cause_beam_r;
       end
       ev_r <= ev_nxt;
     end
@@ -480,6 +521,7 @@ module igz_prx_parse
   assign o_done_ok = done_ok_r;
   assign o_done_claimed = done_claimed_r;
   assign o_done_seq = done_seq_r;
+  assign o_done_beam = done_beam_r;
   assign o_ev = ev_r;
 
   // ==========================================================================
@@ -559,6 +601,12 @@ module igz_prx_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_frame_tready, o_claim, o_wr_valid, o_done, o_done_ok, o_done_claimed, o_ev}
   ));
+  a_beam_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_claim |-> 32'(o_beam) < BEAMS) and (o_done_claimed |-> 32'(o_done_beam) < BEAMS));
+  a_beam_fixed_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_claimed_r && !o_done |-> $stable(o_beam));
 
   if (NCHAN % 8 != 0 || NCHAN < 32 || NCHAN > NCHAN_LIMIT) begin : g_bad_nchan
     $error("igz_prx_parse: NCHAN must be a multiple of 8 in 32..256");

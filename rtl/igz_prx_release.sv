@@ -5,6 +5,7 @@ module igz_prx_release
     parameter  int unsigned NCHAN          = 256,
     parameter  int unsigned SLOTS          = 16,
     parameter  int unsigned SEQ_W          = COUNT_W,                // narrower only in the proof
+    parameter  bit          PAIRED         = 1'b0,                   // two channels per transfer
     localparam int unsigned PAYLOAD_WORDS  = NCHAN / 8,
     localparam int unsigned PAYLOAD_WORD_W = $clog2(PAYLOAD_WORDS),
     localparam int unsigned SLOT_W         = $clog2(SLOTS)
@@ -24,6 +25,10 @@ module igz_prx_release
     output logic  [        SLOT_W-1:0] o_head_slot,
     input  logic  [         SEQ_W-1:0] i_head_count,
     input  logic                       i_head_resync,
+    // OUTPUT ARBITER
+    input  logic                       i_start_ok,     // a spectrum may start
+    output logic                       o_can_start,    // a spectrum is ready to start
+    output logic                       o_start,
     // SLOTS
     output logic                       o_sent,         // the last channel of a slot is taken
     output logic  [        SLOT_W-1:0] o_sent_slot,
@@ -34,6 +39,7 @@ module igz_prx_release
 );
 
   localparam int unsigned BYTES_PER_WORD = 8;
+  localparam int unsigned CH_STEP = PAIRED ? 2 : 1;
   localparam int unsigned CH_W = $clog2(NCHAN);
   localparam int unsigned RAM_DEPTH = SLOTS * PAYLOAD_WORDS;
   localparam int unsigned RAM_ADDR_W = SLOT_W + PAYLOAD_WORD_W;
@@ -141,7 +147,9 @@ module igz_prx_release
   assign out_load = !out_valid_r || i_spec_ready;
   assign start_fill = !busy_out_r && (head_fills != '0);
   assign start_data = !busy_out_r && !q_empty && (head_fills == '0) && (pf_count_r != '0);
-  assign start = out_load && (start_fill || start_data);
+  assign start = out_load && (start_fill || start_data) && i_start_ok;
+  assign o_can_start = start_fill || start_data;
+  assign o_start = start;
 
   assign emit = start || (out_load && busy_out_r && (cur_fill_r || (pf_count_r != '0)));
   assign emit_ch = busy_out_r ? out_ch_r : '0;
@@ -149,9 +157,9 @@ module igz_prx_release
   assign emit_resync = busy_out_r ? cur_resync_r : (start_data && i_head_resync);
   assign emit_count = busy_out_r ? cur_count_r : (start_fill ? out_next_r : i_head_count);
   assign emit_slot = busy_out_r ? cur_slot_r : head_slot;
-  assign emit_last = (emit_ch == CH_W'(NCHAN - 1));
+  assign emit_last = (emit_ch == CH_W'(NCHAN - CH_STEP));
   assign emit_word = pf_word_r[pf_rd_r];
-  assign pf_pop = emit && !emit_fill && (emit_ch[2:0] == 3'd7);
+  assign pf_pop = emit && !emit_fill && (emit_ch[2:0] == 3'(BYTES_PER_WORD - CH_STEP));
 
   assign o_sent = out_valid_r && i_spec_ready && out_spec_r.last && out_data_r;
   assign o_sent_slot = out_slot_r;
@@ -257,9 +265,9 @@ module igz_prx_release
       pf_count_r <= pf_count_r + (PF_W + 1)'(rd_d2_r) - (PF_W + 1)'(pf_pop);
       if (start) begin
         busy_out_r <= 1'b1;
-        out_ch_r   <= CH_W'(1);
+        out_ch_r   <= CH_W'(CH_STEP);
       end else if (out_load && busy_out_r && emit) begin
-        out_ch_r <= out_ch_r + 1'b1;
+        out_ch_r <= out_ch_r + CH_W'(CH_STEP);
         if (emit_last) begin
           busy_out_r <= 1'b0;
         end
@@ -310,7 +318,8 @@ module igz_prx_release
       out_spec_r.resync <= emit_resync;
       out_spec_r.count  <= count_t'(emit_count);
       out_spec_r.beam   <= '0;
-      out_spec_r.power_hi <= '0;
+      out_spec_r.power_hi <= (!PAIRED || emit_fill) ? '0 :
+          emit_word[BYTES_PER_WORD*emit_ch[2:0]+POWER_W+:POWER_W];
       out_slot_r        <= emit_slot;
     end
   end

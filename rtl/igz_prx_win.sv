@@ -7,6 +7,7 @@ module igz_prx_win
     parameter int unsigned SLOTS = 16,
     parameter int unsigned GAP_LIMIT = GAP_FILL_LIMIT,
     parameter int unsigned SEQ_W = COUNT_W,  // narrower only in the proof
+    parameter bit PAIRED = 1'b0,  // two channels per transfer
     localparam int unsigned PAYLOAD_WORDS = NCHAN / 8,
     localparam int unsigned PAYLOAD_WORD_W = $clog2(PAYLOAD_WORDS),
     localparam int unsigned SLOT_W = $clog2(SLOTS)
@@ -30,6 +31,10 @@ module igz_prx_win
     input  plan_t                        i_plan,
     input  logic                         i_plan_active,
     input  logic                         i_trig_pending,
+    // OUTPUT ARBITER
+    input  logic                         i_start_ok,
+    output logic                         o_can_start,
+    output logic                         o_start,
     // SPECTRUM STREAM
     output logic                         o_spec_valid,
     input  logic                         i_spec_ready,
@@ -110,7 +115,8 @@ module igz_prx_win
   igz_prx_release #(
       .NCHAN(NCHAN),
       .SLOTS(SLOTS),
-      .SEQ_W(SEQ_W)
+      .SEQ_W(SEQ_W),
+      .PAIRED(PAIRED)
   ) u_release (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -125,6 +131,9 @@ module igz_prx_win
       .o_head_slot  (head_slot),
       .i_head_count (head_count),
       .i_head_resync(head_resync),
+      .i_start_ok   (i_start_ok),
+      .o_can_start  (o_can_start),
+      .o_start      (o_start),
       .o_sent       (sent),
       .o_sent_slot  (sent_slot),
       .o_spec_valid (o_spec_valid),
