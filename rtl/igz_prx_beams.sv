@@ -130,16 +130,20 @@ module igz_prx_beams
 
   assign request = can_start & i_beam_ready;
 
+  // Round robin from the beam after the last grant
   always_comb begin
-    int unsigned idx;
+    logic [2**BEAM_W-1:0] request_any;
+    int unsigned sum;
+    beam_t idx;
+    request_any = (2 ** BEAM_W)'(request);
     pick_valid = 1'b0;
     pick = '0;
     for (int unsigned k = BEAMS; k > 0; k--) begin
-      idx = 32'(last_r) + k;
-      if (idx >= BEAMS) idx = idx - BEAMS;
-      if (request[idx]) begin
+      sum = 32'(last_r) + k;
+      idx = (sum >= BEAMS) ? beam_t'(sum - BEAMS) : beam_t'(sum);
+      if (request_any[idx]) begin
         pick_valid = 1'b1;
-        pick = beam_t'(idx);
+        pick = idx;
       end
     end
   end
@@ -187,6 +191,14 @@ module igz_prx_beams
         g_beam[b].u_win.u_release.out_valid_r;
   end
 
+  logic [BEAMS-1:0] deciding_st1;  // a decision under way in each beam
+  logic [BEAMS-1:0] deciding_st2;
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_deciding
+    assign deciding_st1[b] = g_beam[b].u_win.u_seq.st1_valid_r;
+    assign deciding_st2[b] = g_beam[b].u_win.u_seq.st2_valid_r;
+  end
+
   always_comb begin
     others_idle = 1'b1;
     for (int unsigned b = 0; b < BEAMS; b++) begin
@@ -209,7 +221,7 @@ module igz_prx_beams
 
   // One-expression forms, also taken by the formal proof
   a_grant_one_fv :
-  assert property (@(posedge i_clk) !i_rst_n || $onehot0(grant_r));
+  assert property (@(posedge i_clk) !i_rst_n || ((grant_r & (grant_r - 1'b1)) == '0));
   a_grant_owner_fv :
   assert property (@(posedge i_clk) !i_rst_n || (grant_r == '0) ||
       (active_r && (grant_r == BEAMS'(1) << owner_r)));
@@ -219,6 +231,11 @@ module igz_prx_beams
   assert property (@(posedge i_clk) !i_rst_n || others_idle);
   a_owner_busy_fv :
   assert property (@(posedge i_clk) !i_rst_n || !active_r || (grant_r != '0) || busy[owner_r]);
+  a_one_decision_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (((deciding_st1 & (deciding_st1 - 1'b1)) == '0) &&
+      ((deciding_st2 & (deciding_st2 - 1'b1)) == '0)));
+  a_one_full_fv :
+  assert property (@(posedge i_clk) !i_rst_n || ((full & (full - 1'b1)) == '0));
   a_owner_range_fv :
   assert property (@(posedge i_clk) !i_rst_n || (32'(owner_r) < BEAMS) && (32'(last_r) < BEAMS));
   a_spec_beam_fv :

@@ -319,7 +319,7 @@ module igz_prx_release
       out_spec_r.count  <= count_t'(emit_count);
       out_spec_r.beam   <= '0;
       out_spec_r.power_hi <= (!PAIRED || emit_fill) ? '0 :
-          emit_word[BYTES_PER_WORD*emit_ch[2:0]+POWER_W+:POWER_W];
+          emit_word[BYTES_PER_WORD*{emit_ch[2:1], 1'b1}+:POWER_W];
       out_slot_r        <= emit_slot;
     end
   end
@@ -422,6 +422,8 @@ module igz_prx_release
   // after the one before it, unless it starts a new numbering.
   a_in_order_fv :
   assert property (@(posedge i_clk) !i_rst_n || out_order_ok);
+  a_last_idle_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !busy_out_r || !out_valid_r || !out_spec_r.last);
   a_first_is_data_fv :
   assert property (@(posedge i_clk) !i_rst_n || !start || out_started_r || start_data);
 

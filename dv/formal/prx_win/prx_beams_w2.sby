@@ -1,0 +1,23 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -U SYNTHESIS -G BEAMS=4 -G WINDOW=2 -G SEQ_W=6 --top fv_prx_beams igz_pkg.sv igz_ram_stub.sv igz_fill_limit.sv igz_prx_slots.sv igz_prx_deadline.sv igz_prx_seq.sv igz_prx_release.sv igz_prx_win.sv igz_prx_beams.sv fv_prx_beams.sv
+prep -top fv_prx_beams
+setundef -undriven -anyseq
+
+[files]
+rtl/igz_pkg.sv
+rtl/igz_fill_limit.sv
+rtl/igz_prx_slots.sv
+rtl/igz_prx_deadline.sv
+rtl/igz_prx_seq.sv
+rtl/igz_prx_release.sv
+rtl/igz_prx_win.sv
+rtl/igz_prx_beams.sv
+dv/formal/prx_win/igz_ram_stub.sv
+dv/formal/prx_win/fv_prx_beams.sv
