@@ -124,8 +124,7 @@ module igz_prx_beams
   logic pick_valid;
   beam_t pick;
   logic active_r;
-  beam_t owner_r;
-  beam_t last_r;  // beam granted last
+  beam_t owner_r;  // beam granted last, which owns the output while active_r
   logic out_last;
 
   assign request = can_start & i_beam_ready;
@@ -139,7 +138,7 @@ module igz_prx_beams
     pick_valid = 1'b0;
     pick = '0;
     for (int unsigned k = BEAMS; k > 0; k--) begin
-      sum = 32'(last_r) + k;
+      sum = 32'(owner_r) + k;
       idx = (sum >= BEAMS) ? beam_t'(sum - BEAMS) : beam_t'(sum);
       if (request_any[idx]) begin
         pick_valid = 1'b1;
@@ -153,15 +152,13 @@ module igz_prx_beams
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      owner_r <= '0;
-      last_r <= beam_t'(BEAMS - 1);
+      owner_r <= beam_t'(BEAMS - 1);
       grant_r <= '0;
     end else begin
       grant_r <= '0;
       if (!active_r && pick_valid) begin
         active_r <= 1'b1;
         owner_r <= pick;
-        last_r <= pick;
         grant_r <= BEAMS'(1) << pick;
       end else if (out_last) begin
         active_r <= 1'b0;
@@ -237,11 +234,38 @@ module igz_prx_beams
   a_one_full_fv :
   assert property (@(posedge i_clk) !i_rst_n || ((full & (full - 1'b1)) == '0));
   a_owner_range_fv :
-  assert property (@(posedge i_clk) !i_rst_n || (32'(owner_r) < BEAMS) && (32'(last_r) < BEAMS));
+  assert property (@(posedge i_clk) !i_rst_n || (32'(owner_r) < BEAMS));
   a_spec_beam_fv :
   assert property (@(posedge i_clk) !i_rst_n || !o_spec_valid || (32'(o_spec.beam) < BEAMS));
 
 `ifndef FORMAL
+  // A request of a beam that is not sending stays until its grant, and at
+  // most BEAMS - 1 other grants come first
+  logic [BEAMS-1:0][BEAM_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BEAMS; b++) begin
+        if (grant_r[b] || !request[b]) begin
+          passed_r[b] <= '0;
+        end else if (grant_r != '0) begin
+          passed_r[b] <= passed_r[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_fair
+    a_request_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request[b] && !(active_r && (owner_r == beam_t'(b))) &&
+        !(!active_r && pick_valid && (pick == beam_t'(b))) |=> request[b]);
+    a_round_robin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_r[b]) < BEAMS);
+  end
+
   // Norm keeps a credit until it takes a first channel of the beam
   a_start_with_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -422,8 +422,16 @@ module igz_prx_release
   // after the one before it, unless it starts a new numbering.
   a_in_order_fv :
   assert property (@(posedge i_clk) !i_rst_n || out_order_ok);
+  // Channel position of the output against the channel waiting in it
   a_last_idle_fv :
   assert property (@(posedge i_clk) !i_rst_n || !busy_out_r || !out_valid_r || !out_spec_r.last);
+  a_idle_last_fv :
+  assert property (@(posedge i_clk) !i_rst_n || busy_out_r || !out_valid_r || out_spec_r.last);
+  a_busy_channel_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !busy_out_r || (out_ch_r != '0));
+  a_first_channel_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !busy_out_r || !out_valid_r || !out_spec_r.first ||
+      (out_ch_r == CH_W'(CH_STEP)));
   a_first_is_data_fv :
   assert property (@(posedge i_clk) !i_rst_n || !start || out_started_r || start_data);
 

@@ -42,6 +42,7 @@ module tb_prx_beams;
 
   logic frame_tready;
   logic [BEAMS-1:0] beam_ready = '0;
+  logic [BEAMS-1:0] trig_pending = '0;
   logic spec_valid;
   logic spec_ready = 1'b0;
   spec_t spec;
@@ -85,7 +86,7 @@ module tb_prx_beams;
       .i_fe_cfg      (fe_cfg),
       .i_plan        (plan),
       .i_plan_active (1'b0),
-      .i_trig_pending('0),
+      .i_trig_pending(trig_pending),
       .i_beam_ready  (beam_ready),
       .o_spec_valid  (spec_valid),
       .i_spec_ready  (spec_ready),
@@ -113,7 +114,7 @@ module tb_prx_beams;
         .i_fe_cfg      (fe_cfg),
         .i_plan        (plan),
         .i_plan_active (1'b0),
-        .i_trig_pending(1'b0),
+        .i_trig_pending(trig_pending[b]),
         .i_beam_ready  (1'b1),
         .o_spec_valid  (ref_valid[b]),
         .i_spec_ready  (ref_ready[b]),
@@ -193,7 +194,12 @@ module tb_prx_beams;
     bytes_t b;
     int beats;
 
-    beam_id = (beam < 0) ? 8'(BEAMS + $urandom_range(251)) : 8'(beam);
+    case ($urandom_range(3))
+      0: beam_id = 8'(BEAMS);
+      1: beam_id = 8'hFF;
+      default: beam_id = 8'(BEAMS + $urandom_range(251));
+    endcase
+    if (beam >= 0) beam_id = 8'(beam);
     b = build_frame(64'(seq), beam_id, power);
     if (beam == 0) begin
       spectrum_t s;
@@ -267,6 +273,10 @@ module tb_prx_beams;
       end
     end
     spec_ready <= ($urandom_range(99) < 85);
+    // A pending trigger lifts the fill limit of its beam alone
+    for (int b = 0; b < BEAMS; b++) begin
+      if ($urandom_range(999) == 0) trig_pending[b] <= !trig_pending[b];
+    end
     for (int b = 0; b < BEAMS; b++) ref_ready[b] <= !hold[b] && ($urandom_range(99) < 85);
   end
 
