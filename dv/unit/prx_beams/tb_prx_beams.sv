@@ -188,7 +188,9 @@ module tb_prx_beams;
   int out_of_range = 0;
   spectrum_t beam0_sent[$];  // every beam 0 frame is in order, so it leaves as sent
 
-  task automatic send_frame(int beam, longint unsigned seq, int gap);
+  int bad_payload = 0;  // frames with a bad magic as well as a beam id out of range
+
+  task automatic send_frame(int beam, longint unsigned seq, int gap, bit bad_magic = 0);
     byte unsigned power[NCHAN];
     byte unsigned beam_id;
     bytes_t b;
@@ -201,6 +203,10 @@ module tb_prx_beams;
     endcase
     if (beam >= 0) beam_id = 8'(beam);
     b = build_frame(64'(seq), beam_id, power);
+    if (bad_magic) begin
+      b[43] ^= 8'h01;
+      bad_payload++;
+    end
     if (beam == 0) begin
       spectrum_t s;
       s.count = seq & ((64'd1 << COUNT_W) - 1);
@@ -209,7 +215,7 @@ module tb_prx_beams;
       s.power = power;
       beam0_sent.push_back(s);
     end
-    if (beam < 0) out_of_range++;
+    if (beam < 0 && !bad_magic) out_of_range++;
     else frames_sent[beam]++;
 
     beats = (b.size() + 7) / 8;
@@ -245,6 +251,7 @@ module tb_prx_beams;
   int credit[BEAMS];
   longint credit_due[BEAMS][$];
   bit hold[BEAMS];
+  bit pending_on = 1;  // pending triggers come and go, until the quiet end
   longint cycle = 0;
 
   always @(posedge clk) begin
@@ -275,7 +282,8 @@ module tb_prx_beams;
     spec_ready <= ($urandom_range(99) < 85);
     // A pending trigger lifts the fill limit of its beam alone
     for (int b = 0; b < BEAMS; b++) begin
-      if ($urandom_range(999) == 0) trig_pending[b] <= !trig_pending[b];
+      if (!pending_on) trig_pending[b] <= 1'b0;
+      else if ($urandom_range(999) == 0) trig_pending[b] <= !trig_pending[b];
     end
     for (int b = 0; b < BEAMS; b++) ref_ready[b] <= !hold[b] && ($urandom_range(99) < 85);
   end
@@ -484,6 +492,7 @@ module tb_prx_beams;
     for (int round = 0; round < ROUNDS; round++) begin
       order = {0, 1, 2, 3};
       if (round % 3 == 1) order.push_back(-1);
+      if (round % 10 == 7) order.push_back(-2);
       order.shuffle();
       foreach (order[i]) begin
         longint unsigned seq;
@@ -494,7 +503,9 @@ module tb_prx_beams;
           3: seq = beam3_seq();
           default: seq = 64'($urandom);
         endcase
-        send_frame(order[i], seq, 4 + $urandom_range(16));
+        // A payload fault is counted ahead of the beam id
+        if (order[i] == -2) send_frame(-1, seq, 4 + $urandom_range(16), 1);
+        else send_frame(order[i], seq, 4 + $urandom_range(16));
       end
     end
     drain(2000);
@@ -528,6 +539,7 @@ module tb_prx_beams;
     for (int round = 0; round < 8; round++) begin
       for (int b = 0; b < BEAMS; b++) send_frame(b, next_seq[b]++, 10);
     end
+    pending_on = 0;
     drain(6000);
 
     // RESULTS
@@ -555,9 +567,10 @@ module tb_prx_beams;
     if (dut_pkt[0] != out_of_range) fail($sformatf("%0d beam id drops, %0d sent", dut_pkt[0],
                                                    out_of_range));
     if (ref_pkt[0] != 0) fail("a single-beam input counted a beam id");
-    if (dut_pkt[11] != ref_pkt[11] + out_of_range) fail("frame counts differ");
+    if (dut_pkt[11] != ref_pkt[11] + out_of_range + bad_payload) fail("frame counts differ");
+    if (dut_pkt[2] != ref_pkt[2] + bad_payload) fail("payload drops differ");
     for (int i = 1; i < 11; i++) begin
-      if (dut_pkt[i] != ref_pkt[i]) fail($sformatf("packet event %0d: %0d, single-beam %0d", i,
+      if (i != 2 && dut_pkt[i] != ref_pkt[i]) fail($sformatf("packet event %0d: %0d, single-beam %0d", i,
                                                    dut_pkt[i], ref_pkt[i]));
     end
     if (dut_pkt[1] != dut_ev[3][0]) fail("full and slot drops differ");
@@ -566,8 +579,8 @@ module tb_prx_beams;
                b, matched[b], fills[b], dut_ev[b][8], dut_ev[b][5], dut_ev[b][4], dut_ev[b][3],
                dut_ev[b][2], dut_ev[b][1], dut_ev[b][0]);
     end
-    $display("beam 0 checked against its frames: %0d; beam id out of range: %0d", beam0_checked,
-             out_of_range);
+    $display("beam 0 checked against its frames: %0d; beam id out of range: %0d, with a bad magic: %0d",
+             beam0_checked, out_of_range, bad_payload);
     if (matched[1] < ROUNDS || fills[2] == 0 || dut_ev[2][2] == 0 || dut_ev[2][1] == 0 ||
         dut_ev[2][5] == 0 || dut_ev[1][5] != 0 || dut_ev[3][4] == 0 || dut_ev[3][1] == 0) begin
       fail("the sequences did not reach every case");
