@@ -427,6 +427,8 @@ module igz_prx_release
   assert property (@(posedge i_clk) !i_rst_n || !busy_out_r || !out_valid_r || !out_spec_r.last);
   a_idle_last_fv :
   assert property (@(posedge i_clk) !i_rst_n || busy_out_r || !out_valid_r || out_spec_r.last);
+  a_pair_channel_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !PAIRED || !out_ch_r[0]);
   a_busy_channel_fv :
   assert property (@(posedge i_clk) !i_rst_n || !busy_out_r || (out_ch_r != '0));
   a_first_channel_fv :
