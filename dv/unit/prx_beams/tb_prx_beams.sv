@@ -234,7 +234,7 @@ module tb_prx_beams;
       frame_tlast <= (k == beats - 1);
       frame_beam <= beam;
       @(posedge clk);
-      if (!frame_tready) $fatal(1, "frame input not ready out of reset");
+      if (!frame_tready && since_reset > 2) $fatal(1, "frame input not ready out of reset");
     end
     frame_tvalid <= 1'b0;
     frame_tlast <= 1'b0;
@@ -253,9 +253,11 @@ module tb_prx_beams;
   bit hold[BEAMS];
   bit pending_on = 1;  // pending triggers come and go, until the quiet end
   longint cycle = 0;
+  int since_reset = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    since_reset <= rst_n ? since_reset + 1 : 0;
     if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: no end after %0d cycles", CYCLE_LIMIT);
   end
 
@@ -300,6 +302,7 @@ module tb_prx_beams;
   int dut_beam = 0;
   int ref_ch[BEAMS];
   int matched[BEAMS];
+  int after_reset[BEAMS];
   int fills[BEAMS];
   int beam0_checked = 0;
   int dut_ev[BEAMS][9];
@@ -410,6 +413,13 @@ module tb_prx_beams;
         ref_full[b] += int'(ref_pkt_ev[b].full);
       end
       count_pkt(dut_pkt, pkt_ev);
+    end else begin
+      // Spectra under way are lost to a reset in both
+      dut_open = 0;
+      for (int b = 0; b < BEAMS; b++) begin
+        dut_q[b].delete();
+        ref_q[b].delete();
+      end
     end
   end
 
@@ -539,8 +549,31 @@ module tb_prx_beams;
     for (int round = 0; round < 8; round++) begin
       for (int b = 0; b < BEAMS; b++) send_frame(b, next_seq[b]++, 10);
     end
+
+    // Reset in the middle of a beam 0 frame, while spectra of every beam are
+    // on their way out. The next packets of each beam set its expected number.
+    fork
+      send_frame(0, next_seq[0]++, 10);
+      begin
+        repeat (7) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    beam0_sent.delete();
+    after_reset = matched;
+    drain(20);
+    for (int round = 0; round < 8; round++) begin
+      for (int b = 0; b < BEAMS; b++) send_frame(b, next_seq[b]++, 10);
+    end
     pending_on = 0;
     drain(6000);
+    for (int b = 0; b < BEAMS; b++) begin
+      if (matched[b] < after_reset[b] + 8) begin
+        fail($sformatf("beam %0d: %0d spectra after the reset", b, matched[b] - after_reset[b]));
+      end
+    end
 
     // RESULTS
     for (int b = 0; b < BEAMS; b++) begin
