@@ -22,7 +22,7 @@ module igz_norm
     // STATUS
     output logic     [BEAMS-1:0][NCHAN-1:0] o_dead,
     output logic     [BEAMS-1:0] o_beam_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // credits are kept only with several beams
     input  logic     [BEAMS-1:0] i_slot_free,
     /* verilator lint_on UNUSEDSIGNAL */
     output norm_ev_t             o_ev
@@ -31,7 +31,9 @@ module igz_norm
   localparam int unsigned CH_W = $clog2(NCHAN);
   localparam int unsigned STAGES = 12;  // RAM read in stage 0, write in stage 12
   localparam int unsigned FIFO_DEPTH = 32;
-  localparam int unsigned TAGS = 4;  // samples that can be in flight, FIFO included
+  localparam int unsigned TAGS = (BEAMS > 1) ? 8 : 4;  // samples in flight, FIFOs included
+  localparam int unsigned BEAM_IDX_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
+  localparam int unsigned STATE_ADDR_W = $clog2(BEAMS * NCHAN);
   localparam int unsigned TAG_W = $clog2(TAGS);
   localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
   // Input register, stage 0 and stages 1 to 12 can hold one channel each
@@ -41,6 +43,13 @@ module igz_norm
   localparam int unsigned D4_W = 16;
 
   typedef logic [TAG_W-1:0] tag_idx_t;
+
+  // Address of a channel's state, beam above channel
+  /* verilator lint_off UNUSEDSIGNAL */  // one beam leaves the beam field unused
+  function automatic logic [STATE_ADDR_W-1:0] state_addr(beam_t beam, logic [CH_W-1:0] ch);
+    state_addr = (BEAMS > 1) ? STATE_ADDR_W'({beam[BEAM_IDX_W-1:0], ch}) : STATE_ADDR_W'(ch);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output FIFO entry, the per-sample fields stay in the tag slot
   typedef struct packed {
@@ -54,10 +63,13 @@ module igz_norm
   // ==========================================================================
   // FLOW CONTROL
   // ==========================================================================
-  // The pipeline never stalls. Input is taken only while the output FIFO has
-  // room for every channel that could be in flight, so its full flag is never
-  // used and no enable fans out over the pipeline.
+  // The pipeline never stalls. Channels enter it only while the output FIFO
+  // has room for every channel that could be in flight, so its full flag is
+  // never used and no enable fans out over the pipeline. With one beam this
+  // gates the input; with several it gates the serializer behind the
+  // decimation sums, and the input waits on the pair FIFO there.
   logic ready_r;
+  logic in_room;
   logic in_accept;
   logic fifo_push;
   logic fifo_ready;
@@ -68,7 +80,7 @@ module igz_norm
   samp_t out_data;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
 
-  assign o_spec_ready = ready_r;
+  assign o_spec_ready = (BEAMS > 1) ? in_room : ready_r;
   assign in_accept = i_spec_valid && o_spec_ready;
 
   always_ff @(posedge i_clk) begin
@@ -93,19 +105,24 @@ module igz_norm
 
   igz_norm_decim #(
       .NCHAN(NCHAN),
+      .BEAMS(BEAMS),
       .TAGS (TAGS)
   ) u_decim (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_accept      (in_accept),
       .i_spec        (i_spec),
+      .o_in_room     (in_room),
       .i_plan        (i_plan),
       .i_plan_pending(i_plan_pending),
       .o_plan_taken  (o_plan_taken),
       .o_idle_drop   (idle_drop),
+      .o_beam_ready  (o_beam_ready),
+      .i_slot_free   (i_slot_free),
       .o_tag_wr_en   (tag_wr_en),
       .o_tag_wr_index(tag_wr_index),
       .o_tag_wr_data (tag_wr_data),
+      .i_issue_ok    (ready_r),
       .o_sum_valid   (sum_valid),
       .o_sum_ch      (sum_ch),
       .o_sum_tag     (sum_tag),
@@ -157,21 +174,26 @@ module igz_norm
   logic signed [D4_W-1:0] d4_s4;
   dpower_t power_s12;
   logic dead_s12;
-  logic [NCHAN-1:0] dead;
+  logic [BEAMS*NCHAN-1:0] dead;
   q_t q_s12;
   logic clip_s12;
+  logic [STATE_ADDR_W-1:0] ram_rd_addr;
+  logic [STATE_ADDR_W-1:0] ram_wr_addr;
 
   assign ram_rd_en = sum_valid && !tag_r[sum_tag].fill && !tag_r[sum_tag].init;
   assign out_tag   = tag_r[st_tag_r[STAGES]];
   assign ram_wr_en = st_valid_r[STAGES] && !out_tag.fill;
+  assign ram_rd_addr = state_addr(tag_r[sum_tag].beam, sum_ch);
+  assign ram_wr_addr = state_addr(out_tag.beam, st_ch_r[STAGES]);
 
   igz_norm_stats #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_stats (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_rd_en         (ram_rd_en),
-      .i_rd_ch         (sum_ch),
+      .i_rd_addr       (ram_rd_addr),
       .i_power         (sum_power),
       .i_shift_s2      (tag_r[st_tag_r[2]].shift),
       .i_init_s4       (tag_r[st_tag_r[4]].init),
@@ -182,7 +204,7 @@ module igz_norm
       .o_var_s3        (var_s3),
       .o_d4_s4         (d4_s4),
       .i_wr_en         (ram_wr_en),
-      .i_wr_ch         (st_ch_r[STAGES]),
+      .i_wr_addr       (ram_wr_addr),
       .o_power_s12     (power_s12),
       .o_dead_s12      (dead_s12),
       .o_dead          (dead)
@@ -207,7 +229,7 @@ module igz_norm
 
   assign out_live = !out_tag.fill && !dead_s12;
   assign out_clip = out_live && out_tag.warm && clip_s12;
-  assign out_newly_dead = !out_tag.fill && dead_s12 && !dead[st_ch_r[STAGES]];
+  assign out_newly_dead = !out_tag.fill && dead_s12 && !dead[ram_wr_addr];
 
   assign fifo_push = st_valid_r[STAGES];
 
@@ -242,7 +264,7 @@ module igz_norm
     out_data.restart = tag_r[fifo_head.tag].restart;
     out_data.epoch = tag_r[fifo_head.tag].epoch;
     out_data.count = tag_r[fifo_head.tag].count;
-    out_data.beam = '0;
+    out_data.beam = tag_r[fifo_head.tag].beam;
     out_data.t = tag_r[fifo_head.tag].t;
   end
 
@@ -273,12 +295,7 @@ module igz_norm
     end
   end
 
-  assign o_dead[0] = dead;
-  assign o_beam_ready = '1;
-  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_dead
-    assign o_dead[b] = '0;
-  end
-
+  assign o_dead = dead;
   assign o_ev   = ev_r;
 
   // ==========================================================================
@@ -296,12 +313,13 @@ module igz_norm
       st_valid_r[4] && !tag_r[st_tag_r[4]].fill && !tag_r[st_tag_r[4]].init |->
       (d4_s4 != 16'sh8000));
 
-  // The same channel never comes back while its write is pending, and a
-  // sample's tags are never overwritten while its channels are in flight
+  // The same channel of a beam never comes back while its write is pending,
+  // and a sample's tags are never overwritten while its channels are in flight
   for (genvar k = 1; k <= STAGES; k++) begin : g_hazard
     a_no_rmw_hazard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ram_rd_en && st_valid_r[k] |-> (st_ch_r[k] != sum_ch));
+        ram_rd_en && st_valid_r[k] |->
+        (state_addr(tag_r[st_tag_r[k]].beam, st_ch_r[k]) != ram_rd_addr));
     a_tag_not_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         tag_wr_en && st_valid_r[k] |-> (st_tag_r[k] != tag_wr_index));

@@ -3,7 +3,8 @@ module igz_norm_stats
   import igz_pkg::*;
 #(
     parameter  int unsigned NCHAN   = 256,
-    localparam int unsigned CH_W    = $clog2(NCHAN),
+    parameter  int unsigned BEAMS   = 1,
+    localparam int unsigned STATE_ADDR_W  = $clog2(BEAMS * NCHAN),  // beam above channel
     localparam int unsigned SHIFT_W = 4,
     localparam int unsigned PARAM_W = 16,
     localparam int unsigned VAR_W   = 42,
@@ -13,7 +14,7 @@ module igz_norm_stats
     input  logic                      i_rst_n,
     // STATE READ, STAGE 0
     input  logic                      i_rd_en,
-    input  logic        [   CH_W-1:0] i_rd_ch,
+    input  logic        [ STATE_ADDR_W-1:0] i_rd_addr,
     input  dpower_t                   i_power,           // decimated power
     // TAG FIELDS, A STAGE BEFORE THEIR USE
     input  logic        [SHIFT_W-1:0] i_shift_s2,
@@ -27,10 +28,10 @@ module igz_norm_stats
     output logic signed [   D4_W-1:0] o_d4_s4,           // P - mean, 4 fraction bits
     // STATE WRITE, STAGE 12
     input  logic                      i_wr_en,
-    input  logic        [   CH_W-1:0] i_wr_ch,
+    input  logic        [ STATE_ADDR_W-1:0] i_wr_addr,
     output dpower_t                   o_power_s12,
     output logic                      o_dead_s12,        // channel dead after this sample
-    output logic        [  NCHAN-1:0] o_dead
+    output logic  [BEAMS*NCHAN-1:0] o_dead             // bit NCHAN b + c for beam b, channel c
 );
 
   localparam int unsigned STAGES = 12;
@@ -200,19 +201,19 @@ module igz_norm_stats
   // ==========================================================================
   // STATE RAM AND DEAD FLAGS
   // ==========================================================================
-  logic [NCHAN-1:0] dead_r;
+  logic [BEAMS*NCHAN-1:0] dead_r;
 
   igz_ram_2p #(
-      .DEPTH(NCHAN),
+      .DEPTH(BEAMS * NCHAN),
       .WIDTH(STATE_W)
   ) u_state_ram (
       .i_clk    (i_clk),
       .i_wr_en  (i_wr_en),
-      .i_wr_addr(i_wr_ch),
+      .i_wr_addr(i_wr_addr),
       .i_wr_data({under_r[STAGES], var_r[STAGES], mean_r[STAGES]}),
       .i_wr_mask('1),
       .i_rd_en  (i_rd_en),
-      .i_rd_addr(i_rd_ch),
+      .i_rd_addr(i_rd_addr),
       .o_rd_data(ram_rd_data)
   );
 
@@ -220,7 +221,7 @@ module igz_norm_stats
     if (!i_rst_n) begin
       dead_r <= '0;
     end else if (i_wr_en) begin
-      dead_r[i_wr_ch] <= s12_dead_r;
+      dead_r[i_wr_addr] <= s12_dead_r;
     end
   end
 

@@ -167,6 +167,7 @@ package igz_pkg;
     logic [15:0] floor;
     logic        any_count;   // DEAD_SPECTRA is zero
     logic [15:0] spectra_m1;  // DEAD_SPECTRA - 1
+    beam_t       beam;
   } norm_tag_t;
 
   // Tags of a batch of four samples, staged with it in dbuf
