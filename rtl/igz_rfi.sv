@@ -16,9 +16,7 @@ module igz_rfi
     input  plan_t               i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [NCHAN-1:0] i_mask,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    [BEAMS-1:0][NCHAN-1:0] i_dead,
-    /* verilator lint_on UNUSEDSIGNAL */
     // TO THE DELAY-LINE BUFFER
     output logic                o_samp_valid,
     input  logic                i_samp_ready,
@@ -44,6 +42,16 @@ module igz_rfi
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam logic signed [PROD_W-1:0] MEAN_ROUND = PROD_W'(1 << (RECIP_SHIFT - 1));
   localparam logic signed [MEAN_W:0] HALF_SAMPLE = (MEAN_W + 1)'(1 << (MEAN_FRAC - 1));
+  localparam int unsigned BEAM_IDX_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
+
+  typedef logic [BEAM_IDX_W-1:0] beam_idx_t;
+
+  // Beam as an index of the per-beam state, zero with one beam
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beam_idx_t beam_index(beam_t beam);
+    beam_index = (BEAMS > 1) ? beam[BEAM_IDX_W-1:0] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic    excluded;
@@ -55,6 +63,7 @@ module igz_rfi
     logic   fill;
     logic   restart;
     logic   epoch;
+    beam_t  beam;
     count_t count;
     time_t  t;
   } header_t;
@@ -71,6 +80,8 @@ module igz_rfi
   // ACTIVE PLAN
   logic                          plan_seen_r;
   logic                          epoch_r;
+  logic        [      BEAMS-1:0] beam_seen_r;
+  logic        [      BEAMS-1:0] beam_epoch_r;  // epoch of the beam's last spectrum
   logic                          zerodm_en_r;
   logic                          impulse_en_r;
   logic        [            7:0] impulse_thresh_r;
@@ -86,9 +97,12 @@ module igz_rfi
   logic                          in_first;
   logic                          in_last;
   logic                          plan_switch;
+  logic                          beam_switch;
   logic                          new_block;
-  logic        [      NCHAN-1:0] sk_flags;
-  logic        [      NCHAN-1:0] dead_prev_r;  // dead after the previous spectrum
+  beam_idx_t                     in_beam;
+  beam_idx_t                     pend_beam;
+  logic [BEAMS-1:0][NCHAN-1:0]   sk_flags;
+  logic [BEAMS-1:0][NCHAN-1:0]   dead_prev_r;  // dead after the beam's previous spectrum
   logic        [      NCHAN-1:0] excluded_first;
   logic        [      NCHAN-2:0] excluded_vec_r;  // channels after the current one
   logic                          excluded_now;
@@ -142,11 +156,12 @@ module igz_rfi
   logic        [    BLOCK_W-1:0] block_base;
   logic        [    BLOCK_W-1:0] block_next;
   logic                          block_end;
-  logic        [    BLOCK_W-1:0] block_count_r;
+  logic        [    BLOCK_W-1:0] block_count_r                                     [BEAMS];
   logic        [    BLOCK_W-1:0] last_block_base;
 
   // SK TEST HANDSHAKE
   logic                          test_pending_r;
+  beam_t                         test_beam_r;
   logic                          test_sent_r;
   logic                          test_start;
   logic                          test_busy;
@@ -182,16 +197,24 @@ module igz_rfi
   assign in_accept = i_samp_valid && o_samp_ready;
   assign in_first = (wr_chan_r == '0);
   assign in_last = (wr_chan_r == CHAN_BITS'(NCHAN - 1));
+  // The plan is copied at the first spectrum of a new epoch of any beam, and
+  // each beam starts a new SK block at its own first spectrum of that epoch.
+  assign in_beam = beam_index(i_samp.beam);
   assign plan_switch = !plan_seen_r || (i_samp.epoch != epoch_r);
-  assign new_block = plan_switch || i_samp.restart;
+  assign beam_switch = !beam_seen_r[in_beam] || (i_samp.epoch != beam_epoch_r[in_beam]);
+  assign new_block = beam_switch || i_samp.restart;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       plan_seen_r <= 1'b0;
       epoch_r <= 1'b0;
+      beam_seen_r <= '0;
+      beam_epoch_r <= '0;
     end else if (in_accept && in_first) begin
       plan_seen_r <= 1'b1;
       epoch_r <= i_samp.epoch;
+      beam_seen_r[in_beam] <= 1'b1;
+      beam_epoch_r[in_beam] <= i_samp.epoch;
     end
   end
 
@@ -239,17 +262,19 @@ module igz_rfi
     if (!i_rst_n) begin
       dead_prev_r <= '0;
     end else begin
-      for (int unsigned chan = 0; chan < NCHAN; chan++) begin
-        if (in_accept && (wr_chan_r == CHAN_BITS'(chan))) begin
-          dead_prev_r[chan] <= i_dead[0][chan];
+      for (int unsigned beam = 0; beam < BEAMS; beam++) begin
+        for (int unsigned chan = 0; chan < NCHAN; chan++) begin
+          if (in_accept && (in_beam == beam_idx_t'(beam)) && (wr_chan_r == CHAN_BITS'(chan))) begin
+            dead_prev_r[beam][chan] <= i_dead[beam][chan];
+          end
         end
       end
     end
   end
 
   // Exclusion of the whole spectrum is fixed at its first sample
-  assign excluded_first = (plan_switch ? i_mask : mask_r) | (new_block ? '0 : sk_flags) |
-      dead_prev_r | {NCHAN{i_samp.fill}};
+  assign excluded_first = (plan_switch ? i_mask : mask_r) | (new_block ? '0 : sk_flags[in_beam]) |
+      dead_prev_r[in_beam] | {NCHAN{i_samp.fill}};
   assign excluded_now = in_first ? excluded_first[0] : excluded_vec_r[0];
 
   always_ff @(posedge i_clk) begin
@@ -271,6 +296,7 @@ module igz_rfi
       header_in_r.fill <= i_samp.fill;
       header_in_r.restart <= i_samp.restart;
       header_in_r.epoch <= i_samp.epoch;
+      header_in_r.beam <= (BEAMS > 1) ? i_samp.beam : '0;
       header_in_r.count <= i_samp.count;
       header_in_r.t <= i_samp.t;
       new_block_in_r <= new_block;
@@ -335,7 +361,7 @@ module igz_rfi
   // MEAN PIPELINE
   // ==========================================================================
   assign mean_busy = mean1_valid_r || mean2_valid_r || mean3_valid_r;
-  assign last_block_base = new_block_in_r ? '0 : block_count_r;
+  assign last_block_base = new_block_in_r ? '0 : block_count_r[beam_index(header_in_r.beam)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -391,20 +417,23 @@ module igz_rfi
 
   // SK block position
   assign accumulate = !header_pend_r.fill && !blank;
-  assign block_base = pend_new_block_r ? '0 : block_count_r;
+  assign pend_beam = beam_index(header_pend_r.beam);
+  assign block_base = pend_new_block_r ? '0 : block_count_r[pend_beam];
   assign block_next = block_base + 1'b1;
   assign block_end = accumulate && (block_next == (BLOCK_W'(1) << pend_log2m_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      block_count_r <= '0;
+      for (int unsigned beam = 0; beam < BEAMS; beam++) begin
+        block_count_r[beam] <= '0;
+      end
     end else if (mean3_valid_r) begin
       if (block_end) begin
-        block_count_r <= '0;
+        block_count_r[pend_beam] <= '0;
       end else if (accumulate) begin
-        block_count_r <= block_next;
+        block_count_r[pend_beam] <= block_next;
       end else begin
-        block_count_r <= block_base;
+        block_count_r[pend_beam] <= block_base;
       end
     end
   end
@@ -432,6 +461,7 @@ module igz_rfi
     end else begin
       if (mean3_valid_r && block_end) begin
         test_pending_r <= 1'b1;
+        test_beam_r <= header_pend_r.beam;
       end else if (test_done) begin
         test_pending_r <= 1'b0;
       end
@@ -444,15 +474,18 @@ module igz_rfi
   end
 
   igz_rfi_sk #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_sk (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_acc_valid  (rd2_valid_r && rd2_attr.accumulate),
       .i_acc_chan   (rd2_chan_r),
+      .i_acc_beam   (rd2_attr.header.beam),
       .i_acc_power  (word_r.power),
       .i_acc_first  (rd2_attr.block_first),
       .i_test_start (test_start),
+      .i_test_beam  (test_beam_r),
       .i_sk_en      (sk_en_r),
       .i_sk_log2m   (sk_log2m_r),
       .i_sk_lo      (sk_lo_r),
@@ -460,6 +493,7 @@ module igz_rfi
       .o_test_busy  (test_busy),
       .o_test_done  (test_done),
       .i_flags_clear(in_accept && in_first && new_block),
+      .i_clear_beam (i_samp.beam),
       .o_flags      (sk_flags),
       .o_flag_ev    (flag_ev)
   );
@@ -472,10 +506,7 @@ module igz_rfi
     end
   end
 
-  assign o_sk_flags[0] = sk_flags;
-  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_sk
-    assign o_sk_flags[b] = '0;
-  end
+  assign o_sk_flags = sk_flags;
 
   assign o_ev.sk_flag = flag_ev;
   assign o_ev.impulse = impulse_ev_r;
@@ -554,7 +585,7 @@ module igz_rfi
     out_samp.epoch = rd2_attr.header.epoch;
     out_samp.count = rd2_attr.header.count;
     out_samp.t = rd2_attr.header.t;
-    out_samp.beam = '0;
+    out_samp.beam = rd2_attr.header.beam;
   end
 
   igz_fifo #(
@@ -593,6 +624,12 @@ module igz_rfi
       in_accept |-> (i_samp.first == in_first));
   a_in_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_accept |-> (i_samp.last == in_last));
+  a_in_beam_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_accept && !in_first |-> (i_samp.beam == header_in_r.beam));
+  a_in_beam_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_accept |-> (32'(i_samp.beam) < BEAMS));
   a_out_valid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_held |=> o_samp_valid);
   a_out_data_hold :

@@ -3,6 +3,7 @@ module igz_rfi_sk
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN = 256,
+    parameter int unsigned BEAMS = 1,
     localparam int unsigned CHAN_BITS = $clog2(NCHAN)
 ) (
     input  logic                    i_clk,
@@ -10,10 +11,12 @@ module igz_rfi_sk
     // ACCUMULATION, ONE CHANNEL PER CYCLE
     input  logic                    i_acc_valid,
     input  logic    [CHAN_BITS-1:0] i_acc_chan,
+    input  beam_t                   i_acc_beam,
     input  dpower_t                 i_acc_power,
     input  logic                    i_acc_first,    // first spectrum of the block
     // BLOCK-END TEST
     input  logic                    i_test_start,
+    input  beam_t                   i_test_beam,
     input  logic                    i_sk_en,
     input  logic    [          3:0] i_sk_log2m,
     input  logic    [         15:0] i_sk_lo,        // unsigned 4.12
@@ -22,7 +25,8 @@ module igz_rfi_sk
     output logic                    o_test_done,
     // FLAGS
     input  logic                    i_flags_clear,
-    output logic    [    NCHAN-1:0] o_flags,
+    input  beam_t                   i_clear_beam,
+    output logic [BEAMS*NCHAN-1:0]  o_flags,        // bit NCHAN b + c for beam b, channel c
     output logic                    o_flag_ev
 );
 
@@ -38,6 +42,15 @@ module igz_rfi_sk
   localparam int unsigned PSQ_W = 2 * DPOWER_W;
   localparam int unsigned HALF_W = S1_W;  // S1^2 is split into two halves for the multiplier
   localparam int unsigned PART_W = HALF_W + BOUND_W;
+  localparam int unsigned BEAM_IDX_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
+  localparam int unsigned SUMS_ADDR_W = $clog2(BEAMS * NCHAN);
+
+  // Address of a channel's sums and flag, beam above channel
+  /* verilator lint_off UNUSEDSIGNAL */  // one beam leaves the beam field unused
+  function automatic logic [SUMS_ADDR_W-1:0] sums_addr(beam_t beam, logic [CHAN_BITS-1:0] chan);
+    sums_addr = (BEAMS > 1) ? SUMS_ADDR_W'({beam[BEAM_IDX_W-1:0], chan}) : SUMS_ADDR_W'(chan);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic [S1_W-1:0] s1;
@@ -46,16 +59,20 @@ module igz_rfi_sk
 
   // SUMS RAM
   logic                    ram_wr_en;
-  logic    [CHAN_BITS-1:0] ram_wr_addr;
+  logic  [SUMS_ADDR_W-1:0] ram_wr_addr;
   sums_t                   ram_wr_data;
   logic                    ram_rd_en;
-  logic    [CHAN_BITS-1:0] ram_rd_addr;
+  logic  [SUMS_ADDR_W-1:0] ram_rd_addr;
   sums_t                   ram_rd_data;
   sums_t                   sums_r;
 
   // ACCUMULATION PIPELINE
   logic                    acc1_valid_r;
   logic    [CHAN_BITS-1:0] acc1_chan_r;
+  beam_t                   acc1_beam_r;
+  beam_t                   acc2_beam_r;
+  beam_t                   acc3_beam_r;
+  beam_t                   acc4_beam_r;
   dpower_t                 acc1_power_r;
   logic                    acc1_first_r;
   logic                    acc2_valid_r;
@@ -84,6 +101,7 @@ module igz_rfi_sk
   logic    [          3:0] sk_log2m_r;
   logic    [  BOUND_W-1:0] sk_lo_r;
   logic    [  BOUND_W-1:0] sk_hi_r;
+  beam_t                   test_beam_r;
 
   // TEST PIPELINE
   logic                    test1_valid_r;
@@ -104,14 +122,14 @@ module igz_rfi_sk
   logic                    flag_new;
   logic    [CHAN_BITS-1:0] flag_chan_r;
   logic                    flag_last;
-  logic    [    NCHAN-1:0] flags_r;
+  logic [BEAMS*NCHAN-1:0]  flags_r;
   logic                    flag_ev_r;
 
   // ==========================================================================
   // SUMS RAM
   // ==========================================================================
   igz_ram_2p #(
-      .DEPTH(NCHAN),
+      .DEPTH(BEAMS * NCHAN),
       .WIDTH(SUMS_W)
   ) u_sums_ram (
       .i_clk    (i_clk),
@@ -125,9 +143,10 @@ module igz_rfi_sk
   );
 
   assign ram_rd_en   = i_acc_valid || test_issue;
-  assign ram_rd_addr = test_issue ? test_issue_chan_r : i_acc_chan;
+  assign ram_rd_addr = test_issue ? sums_addr(test_beam_r, test_issue_chan_r) :
+      sums_addr(i_acc_beam, i_acc_chan);
   assign ram_wr_en   = acc4_valid_r;
-  assign ram_wr_addr = acc4_chan_r;
+  assign ram_wr_addr = sums_addr(acc4_beam_r, acc4_chan_r);
   assign ram_wr_data = acc4_sums_r;
 
   // Macro output goes straight into this register, with no enable in front
@@ -154,6 +173,10 @@ module igz_rfi_sk
 
   always_ff @(posedge i_clk) begin
     acc1_chan_r <= i_acc_chan;
+    acc1_beam_r <= i_acc_beam;
+    acc2_beam_r <= acc1_beam_r;
+    acc3_beam_r <= acc2_beam_r;
+    acc4_beam_r <= acc3_beam_r;
     acc1_power_r <= i_acc_power;
     acc1_first_r <= i_acc_first;
 
@@ -221,6 +244,7 @@ module igz_rfi_sk
       sk_log2m_r <= i_sk_log2m;
       sk_lo_r <= i_sk_lo;
       sk_hi_r <= i_sk_hi;
+      test_beam_r <= i_test_beam;
     end
   end
 
@@ -295,12 +319,12 @@ module igz_rfi_sk
       flags_r <= '0;
       flag_chan_r <= '0;
     end else if (i_flags_clear) begin
-      flags_r <= '0;
+      flags_r[sums_addr(i_clear_beam, '0)+:NCHAN] <= '0;
     end else begin
       if (test_begin) begin
         flag_chan_r <= '0;
       end else if (test6_valid_r) begin
-        flags_r[flag_chan_r] <= flag_new;
+        flags_r[sums_addr(test_beam_r, flag_chan_r)] <= flag_new;
         flag_chan_r <= flag_chan_r + 1'b1;
       end
     end
@@ -326,6 +350,19 @@ module igz_rfi_sk
   a_log2m_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       test_run_r |-> (sk_log2m_r <= 4'(LOG2M_MAX)));
+  a_beam_steady_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_pending_r |=> $stable(test_beam_r));
+  a_clear_beam_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flags_clear |-> (32'(i_clear_beam) < BEAMS));
+  // A channel's sums are read again only after their write-back
+  a_sums_no_rmw_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid |->
+      !(acc1_valid_r && (sums_addr(acc1_beam_r, acc1_chan_r) == ram_rd_addr)) &&
+      !(acc2_valid_r && (sums_addr(acc2_beam_r, acc2_chan_r) == ram_rd_addr)) &&
+      !(acc3_valid_r && (sums_addr(acc3_beam_r, acc3_chan_r) == ram_rd_addr)) &&
+      !(acc4_valid_r && (sums_addr(acc4_beam_r, acc4_chan_r) == ram_rd_addr)));
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_acc_valid, i_test_start, i_flags_clear}
