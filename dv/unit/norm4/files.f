@@ -1,0 +1,13 @@
+rtl/igz_pkg.sv
+rtl/igz_ram_2p.sv
+rtl/igz_fifo.sv
+rtl/igz_skid.sv
+rtl/igz_rsqrt_table.sv
+rtl/igz_recip_table.sv
+rtl/igz_norm_decim.sv
+rtl/igz_norm_stats.sv
+rtl/igz_norm_quant.sv
+rtl/igz_norm.sv
+rtl/igz_rfi_sk.sv
+rtl/igz_rfi.sv
+dv/unit/norm4/tb_norm4.sv
