@@ -145,6 +145,7 @@ module tb_norm4;
     int unsigned beam;
     count_t      count;
     logic        fill;
+    logic        resync;
     power_t      power[NCHAN];
   } spectrum_t;
 
@@ -203,6 +204,8 @@ module tb_norm4;
   int unsigned n_sk_flags;
   int unsigned n_impulses;
   int unsigned n_pairs_back_to_back;
+  int unsigned n_resync_mid_group;
+  int unsigned n_lane0_again;  // lane 0 restarted inside a batch that holds its slot
 
   task automatic fail(string text);
     errors++;
@@ -221,7 +224,7 @@ module tb_norm4;
     bit restart_now;
     sample_t e;
     b = s.beam;
-    group_start = (m_phase[b] == 0) || m_regroup[b];
+    group_start = (m_phase[b] == 0) || m_regroup[b] || s.resync;
     decim_change = 1'b0;
     if (taker) begin
       if (!group_start || (m_t[b][1:0] != 2'b00)) begin
@@ -247,13 +250,15 @@ module tb_norm4;
     end
     if (!m_plan_valid) return;
 
-    restart_now = group_start && (m_regroup[b] || (taker && decim_change));
+    restart_now = group_start && (m_regroup[b] || s.resync || (taker && decim_change));
+    if (s.resync && (m_phase[b] != 0)) n_resync_mid_group++;
     if (group_start) begin
       m_phase[b] = 0;
       m_grp_fill[b] = 1'b0;
       m_grp_restart[b] = restart_now;
       m_grp_count[b] = s.count;
       for (int unsigned c = 0; c < NCHAN; c++) m_acc[b][c] = 0;
+      if ((m_t[b][1:0] == 2'b00) && m_open[b]) n_lane0_again++;
       if ((m_t[b][1:0] == 2'b00) && !m_open[b]) begin
         m_open[b] = 1'b1;
         m_out[b]++;
@@ -290,11 +295,12 @@ module tb_norm4;
     s.beam = b;
     s.count = next_count[b];
     s.fill = ($urandom_range(99) < 2);
+    s.resync = ($urandom_range(199) == 0);
     impulse = ($urandom_range(199) == 0);
     for (int unsigned c = 0; c < NCHAN; c++) begin
       if (s.fill) s.power[c] = '0;
       else if (impulse) s.power[c] = 8'd250;
-      else if ((b == 1) && (c == 5)) s.power[c] = ($urandom_range(9) == 0) ? 8'd250 : 8'd10;
+      else if (c == 5) s.power[c] = ($urandom_range(9) == 0) ? 8'd250 : 8'd10;
       else if ((b == 3) && (c == 7)) s.power[c] = 8'd100;
       else s.power[c] = power_t'($urandom_range(60 + 10 * b, 180));
     end
@@ -339,6 +345,11 @@ module tb_norm4;
                          beam_ready[b], expected, m_open[b], m_out[b]));
         end
         if (withhold[b] && !expected && (waiting[b] != 0)) n_withheld_stall++;
+        if (!(fe_active && (fe_spec.beam == b)) && (fe_quiet[b] >= 3) &&
+            (u_norm.u_decim.g_multi.credit_r[b] != STAGE_SLOTS - m_out[b])) begin
+          fail($sformatf("beam %0d has %0d credits, expected %0d", b,
+                         u_norm.u_decim.g_multi.credit_r[b], STAGE_SLOTS - m_out[b]));
+        end
       end
 
       if (!fe_active) begin
@@ -367,7 +378,7 @@ module tb_norm4;
         spec.first <= (fe_pair == 0);
         spec.last <= (fe_pair == PAIRS - 1);
         spec.fill <= fe_spec.fill;
-        spec.resync <= 1'b0;
+        spec.resync <= fe_spec.resync;
         spec.beam <= beam_t'(fe_spec.beam);
         spec.count <= fe_spec.count;
       end else if (!(spec_valid && !spec_ready)) begin
@@ -400,9 +411,15 @@ module tb_norm4;
 
   // Pairs taken in consecutive cycles
   bit in_taken_prev = 1'b0;
+  int unsigned n_pairs_taken;
+  int unsigned n_supply_cycles;
   always @(posedge clk) begin
     if (spec_valid && spec_ready && in_taken_prev) n_pairs_back_to_back++;
     in_taken_prev = spec_valid && spec_ready;
+    if (supply_on) begin
+      n_supply_cycles++;
+      if (spec_valid && spec_ready) n_pairs_taken++;
+    end
   end
 
   // ==========================================================================
@@ -433,7 +450,7 @@ module tb_norm4;
             first: (chan == 0),
             last: (chan == NCHAN - 1),
             fill: s.fill,
-            resync: 1'b0,
+            resync: s.resync,
             beam: '0,
             count: s.count
         };
@@ -538,11 +555,11 @@ module tb_norm4;
                      b, got.t, got.epoch, got.restart, got.fill, got.count, e.t, e.epoch,
                      e.restart, e.fill, e.count));
     end
-    // The constant channel of beam 3 and the bursty one of beam 1 can go
-    // dead, and their power then reads zero
+    // The constant channel of beam 3 and the bursty ones can go dead, and
+    // their power then reads zero
     for (int unsigned c = 0; c < NCHAN; c++) begin
       if ((got.power[c] != e.power[c]) &&
-          !((((b == 3) && (c == 7)) || ((b == 1) && (c == 5))) && (got.power[c] == 0))) begin
+          !((((b == 3) && (c == 7)) || (c == 5)) && (got.power[c] == 0))) begin
         fail($sformatf("beam %0d t %0d channel %0d: power %0d, expected %0d", b, got.t, c,
                        got.power[c], e.power[c]));
       end
@@ -591,6 +608,48 @@ module tb_norm4;
                            b, got.t, c, got.q[c], got.power[c], want.q[c], want.power[c]));
           end
         end
+      end
+    end
+  end
+
+  // A beam's SK flags clear when its first spectrum of a new epoch, or with
+  // restart set, enters rfi, and the other beams keep theirs
+  logic rfi_prev_epoch[BEAMS];
+  bit rfi_seen[BEAMS];
+  int unsigned clear_beam = BEAMS;
+  logic [BEAMS-1:0][NCHAN-1:0] flags_before;
+  int unsigned n_flag_clears;
+  int unsigned n_epoch_clears;  // cleared by a new epoch alone
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_beam = BEAMS;
+      for (int unsigned b = 0; b < BEAMS; b++) rfi_seen[b] = 1'b0;
+    end else begin
+      if (clear_beam < BEAMS) begin
+        if (sk_flags[clear_beam] != '0) begin
+          fail($sformatf("beam %0d: SK flags %h kept at a new block", clear_beam,
+                         sk_flags[clear_beam]));
+        end
+        for (int unsigned b = 0; b < BEAMS; b++) begin
+          if ((b != clear_beam) && (sk_flags[b] != flags_before[b])) begin
+            fail($sformatf("beam %0d: SK flags changed at a new block of beam %0d", b,
+                           clear_beam));
+          end
+        end
+        clear_beam = BEAMS;
+      end
+      if (norm_valid && norm_ready && norm_samp.first) begin
+        int unsigned b;
+        b = norm_samp.beam;
+        if (norm_samp.restart || (rfi_seen[b] && (norm_samp.epoch != rfi_prev_epoch[b]))) begin
+          clear_beam = b;
+          flags_before = sk_flags;
+          if (sk_flags[b] != '0) n_flag_clears++;
+          if (!norm_samp.restart && (sk_flags[b] != '0)) n_epoch_clears++;
+        end
+        rfi_seen[b] = 1'b1;
+        rfi_prev_epoch[b] = norm_samp.epoch;
       end
     end
   end
@@ -759,12 +818,18 @@ module tb_norm4;
     gap_pct = 0;
     out_ready_pct = 100;
     start_run("decim8", 8);
+    n_pairs_taken = 0;
+    n_supply_cycles = 0;
     wait_samples(2, 12);
     withhold[2] = 1'b1;
     wait_samples(0, 40);
     if (n_withheld_stall == 0) fail("beam 2 never waited for a slot");
     withhold[2] = 1'b0;
     wait_samples(2, 20);
+    // Seven spectra of a group take a pair per cycle and the last one a
+    // channel per cycle, so a group of eight needs 9/8 of a cycle per pair.
+    $display("run decim8: %0d pairs in %0d cycles", n_pairs_taken, n_supply_cycles);
+    if (n_pairs_taken * 100 < n_supply_cycles * 80) fail("norm input below 0.8 pairs per cycle");
     drain_run("decim8");
 
     // Plan switches with the beams at different batch phases
@@ -781,6 +846,11 @@ module tb_norm4;
     switch_plan(8, 16'h3000);
     wait_samples(1, 12);
     switch_plan(1, 16'h3000);
+    // Switches that keep DECIM, so beams at a batch boundary switch without restart
+    for (int unsigned k = 0; k < 6; k++) begin
+      wait_samples(1, 40);
+      switch_plan(1, (k % 2 == 0) ? 16'h2800 : 16'h3000);
+    end
     wait_samples(1, 30);
     drain_run("switch");
 
@@ -788,6 +858,14 @@ module tb_norm4;
              n_marked, n_regroup);
     $display("cycles beam 2 waited for a slot %0d, SK flags %0d, impulses %0d, back-to-back pairs %0d",
              n_withheld_stall, n_sk_flags, n_impulses, n_pairs_back_to_back);
+    $display("resynchronizations inside a group %0d, lane 0 restarted in an open batch %0d",
+             n_resync_mid_group, n_lane0_again);
+    if (n_lane0_again == 0) fail("lane 0 never restarted inside an open batch");
+    $display("SK flag vectors cleared at a new block %0d, by a new epoch alone %0d",
+             n_flag_clears, n_epoch_clears);
+    if (n_epoch_clears == 0) fail("no SK flag vector was cleared by a new epoch alone");
+    if (n_flag_clears == 0) fail("no SK flag vector was cleared at a new block");
+    if (n_resync_mid_group == 0) fail("no resynchronization dropped a partial sum");
     if (n_marked == 0) fail("no plan switch caught a beam mid-batch");
     if (n_regroup == 0) fail("no plan switch dropped a partial sum");
     if (n_sk_flags == 0) fail("no SK flag was raised");
