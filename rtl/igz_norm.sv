@@ -5,27 +5,27 @@ module igz_norm
     parameter int unsigned NCHAN = 256,
     parameter int unsigned BEAMS = 1
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // SPECTRUM STREAM
-    input  logic                 i_spec_valid,
-    output logic                 o_spec_ready,
-    input  spec_t                i_spec,
+    input  logic                            i_spec_valid,
+    output logic                            o_spec_ready,
+    input  spec_t                           i_spec,
     // PLAN
-    input  plan_t                i_plan,
-    input  logic                 i_plan_pending,
-    output logic                 o_plan_taken,
+    input  plan_t                           i_plan,
+    input  logic                            i_plan_pending,
+    output logic                            o_plan_taken,
     // SAMPLE STREAM
-    output logic                 o_samp_valid,
-    input  logic                 i_samp_ready,
-    output samp_t                o_samp,
+    output logic                            o_samp_valid,
+    input  logic                            i_samp_ready,
+    output samp_t                           o_samp,
     // STATUS
     output logic     [BEAMS-1:0][NCHAN-1:0] o_dead,
-    output logic     [BEAMS-1:0] o_beam_ready,
+    output logic     [BEAMS-1:0]            o_beam_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // credits are kept only with several beams
-    input  logic     [BEAMS-1:0] i_slot_free,
+    input  logic     [BEAMS-1:0]            i_slot_free,
     /* verilator lint_on UNUSEDSIGNAL */
-    output norm_ev_t             o_ev
+    output norm_ev_t                        o_ev
 );
 
   localparam int unsigned CH_W = $clog2(NCHAN);
@@ -181,7 +181,7 @@ module igz_norm
   logic [STATE_ADDR_W-1:0] ram_wr_addr;
 
   assign ram_rd_en = sum_valid && !tag_r[sum_tag].fill && !tag_r[sum_tag].init;
-  assign out_tag   = tag_r[st_tag_r[STAGES]];
+  assign out_tag = tag_r[st_tag_r[STAGES]];
   assign ram_wr_en = st_valid_r[STAGES] && !out_tag.fill;
   assign ram_rd_addr = state_addr(tag_r[sum_tag].beam, sum_ch);
   assign ram_wr_addr = state_addr(out_tag.beam, st_ch_r[STAGES]);
@@ -319,7 +319,9 @@ module igz_norm
     a_no_rmw_hazard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ram_rd_en && st_valid_r[k] |->
-        (state_addr(tag_r[st_tag_r[k]].beam, st_ch_r[k]) != ram_rd_addr));
+        (state_addr(
+        tag_r[st_tag_r[k]].beam, st_ch_r[k]
+    ) != ram_rd_addr));
     a_tag_not_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         tag_wr_en && st_valid_r[k] |-> (st_tag_r[k] != tag_wr_index));

@@ -533,7 +533,7 @@ module igz_norm_decim
     // write them back.
     assign sums_new.lo = (s1_phase0_r ? '0 : part_r.lo) + DPOWER_W'(s1_lo_r);
     assign sums_new.hi = (s1_phase0_r ? '0 : part_r.hi) + DPOWER_W'(s1_hi_r);
-    assign sum_wr_en = s1_valid_r && !s1_out_r;
+    assign sum_wr_en   = s1_valid_r && !s1_out_r;
     assign sum_wr_addr = {s1_beam_r, s1_pair_r};
 
     // ------------------------------------------------------------------------
@@ -642,11 +642,11 @@ module igz_norm_decim
 
     always_comb begin
       for (int unsigned b = 0; b < BEAMS; b++) begin
-        open_nxt[b] = open_r[b];
+        open_nxt[b]   = open_r[b];
         credit_nxt[b] = credit_r[b] + CREDIT_W'(i_slot_free[b]);
         if (beam_idx_t'(b) == cur) begin
           if (credit_take) begin
-            open_nxt[b] = 1'b1;
+            open_nxt[b]   = 1'b1;
             credit_nxt[b] = credit_nxt[b] - 1'b1;
           end else if (batch_close) begin
             open_nxt[b] = 1'b0;
@@ -674,6 +674,15 @@ module igz_norm_decim
     assign o_beam_ready = ready_r;
 
 `ifndef SYNTHESIS
+    logic live_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        live_r <= 1'b0;
+      end else begin
+        live_r <= 1'b1;
+      end
+    end
+
     // Credits stay within the beam's staging slots
     for (genvar b = 0; b < BEAMS; b++) begin : g_credit_check
       a_credit_not_negative :
@@ -690,7 +699,7 @@ module igz_norm_decim
           credit_r[b] <= CREDIT_W'(STAGE_SLOTS));
       a_ready_registered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          $past(i_rst_n) |-> (ready_r[b] == (open_r[b] || (credit_r[b] != '0))));
+          live_r |-> (ready_r[b] == (open_r[b] || (credit_r[b] != '0))));
       a_start_with_room :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_accept && i_spec.first && (i_spec.beam == BEAM_W'(b)) |-> ready_r[b])

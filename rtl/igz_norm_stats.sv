@@ -10,28 +10,28 @@ module igz_norm_stats
     localparam int unsigned VAR_W   = 42,
     localparam int unsigned D4_W    = 16
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // STATE READ, STAGE 0
-    input  logic                      i_rd_en,
-    input  logic        [ STATE_ADDR_W-1:0] i_rd_addr,
-    input  dpower_t                   i_power,           // decimated power
+    input logic i_rd_en,
+    input logic [STATE_ADDR_W-1:0] i_rd_addr,
+    input dpower_t i_power,  // decimated power
     // TAG FIELDS, A STAGE BEFORE THEIR USE
-    input  logic        [SHIFT_W-1:0] i_shift_s2,
-    input  logic                      i_init_s4,
-    input  logic        [PARAM_W-1:0] i_floor_s9,
-    input  logic                      i_any_count_s10,
-    input  logic        [PARAM_W-1:0] i_spectra_m1_s10,
+    input logic [SHIFT_W-1:0] i_shift_s2,
+    input logic i_init_s4,
+    input logic [PARAM_W-1:0] i_floor_s9,
+    input logic i_any_count_s10,
+    input logic [PARAM_W-1:0] i_spectra_m1_s10,
     // TO REQUANTIZATION
-    output logic        [  VAR_W-1:0] o_var_s2,          // stored variance
-    output logic        [  VAR_W-1:0] o_var_s3,
-    output logic signed [   D4_W-1:0] o_d4_s4,           // P - mean, 4 fraction bits
+    output logic [VAR_W-1:0] o_var_s2,  // stored variance
+    output logic [VAR_W-1:0] o_var_s3,
+    output logic signed [D4_W-1:0] o_d4_s4,  // P - mean, 4 fraction bits
     // STATE WRITE, STAGE 12
-    input  logic                      i_wr_en,
-    input  logic        [ STATE_ADDR_W-1:0] i_wr_addr,
-    output dpower_t                   o_power_s12,
-    output logic                      o_dead_s12,        // channel dead after this sample
-    output logic  [BEAMS*NCHAN-1:0] o_dead             // bit NCHAN b + c for beam b, channel c
+    input logic i_wr_en,
+    input logic [STATE_ADDR_W-1:0] i_wr_addr,
+    output dpower_t o_power_s12,
+    output logic o_dead_s12,  // channel dead after this sample
+    output logic [BEAMS*NCHAN-1:0] o_dead  // bit NCHAN b + c for beam b, channel c
 );
 
   localparam int unsigned STAGES = 12;

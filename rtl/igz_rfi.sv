@@ -5,25 +5,25 @@ module igz_rfi
     parameter int unsigned NCHAN = 256,
     parameter int unsigned BEAMS = 1
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // FROM NORMALIZATION
-    input  logic                i_samp_valid,
-    output logic                o_samp_ready,
-    input  samp_t               i_samp,
+    input  logic                           i_samp_valid,
+    output logic                           o_samp_ready,
+    input  samp_t                          i_samp,
     // PLAN
     /* verilator lint_off UNUSEDSIGNAL */  // only the RFI fields are used
-    input  plan_t               i_plan,
+    input  plan_t                          i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [NCHAN-1:0] i_mask,
+    input  logic    [NCHAN-1:0]            i_mask,
     input  logic    [BEAMS-1:0][NCHAN-1:0] i_dead,
     // TO THE DELAY-LINE BUFFER
-    output logic                o_samp_valid,
-    input  logic                i_samp_ready,
-    output samp_t               o_samp,
+    output logic                           o_samp_valid,
+    input  logic                           i_samp_ready,
+    output samp_t                          o_samp,
     // STATUS
     output logic    [BEAMS-1:0][NCHAN-1:0] o_sk_flags,
-    output rfi_ev_t             o_ev
+    output rfi_ev_t                        o_ev
 );
 
   localparam int unsigned CHAN_BITS = $clog2(NCHAN);
@@ -78,118 +78,118 @@ module igz_rfi
   } attr_t;
 
   // ACTIVE PLAN
-  logic                          plan_seen_r;
-  logic                          epoch_r;
-  logic        [      BEAMS-1:0] beam_seen_r;
-  logic        [      BEAMS-1:0] beam_epoch_r;  // epoch of the beam's last spectrum
-  logic                          zerodm_en_r;
-  logic                          impulse_en_r;
-  logic        [            7:0] impulse_thresh_r;
-  logic                          sk_en_r;
-  logic        [            3:0] sk_log2m_r;
-  logic        [           15:0] sk_lo_r;
-  logic        [           15:0] sk_hi_r;
-  logic        [      NCHAN-1:0] mask_r;
+  logic plan_seen_r;
+  logic epoch_r;
+  logic [BEAMS-1:0] beam_seen_r;
+  logic [BEAMS-1:0] beam_epoch_r;  // epoch of the beam's last spectrum
+  logic zerodm_en_r;
+  logic impulse_en_r;
+  logic [7:0] impulse_thresh_r;
+  logic sk_en_r;
+  logic [3:0] sk_log2m_r;
+  logic [15:0] sk_lo_r;
+  logic [15:0] sk_hi_r;
+  logic [NCHAN-1:0] mask_r;
 
   // WRITER
-  logic                          in_accept;
-  logic                          live_r;
-  logic                          in_first;
-  logic                          in_last;
-  logic                          plan_switch;
-  logic                          beam_switch;
-  logic                          new_block;
-  beam_idx_t                     in_beam;
-  beam_idx_t                     pend_beam;
-  logic [BEAMS-1:0][NCHAN-1:0]   sk_flags;
-  logic [BEAMS-1:0][NCHAN-1:0]   dead_prev_r;  // dead after the beam's previous spectrum
-  logic        [      NCHAN-1:0] excluded_first;
-  logic        [      NCHAN-2:0] excluded_vec_r;  // channels after the current one
-  logic                          excluded_now;
-  logic                          write_blocked;
-  logic                          start_allowed;
-  logic                          wr_bank_r;
-  logic        [  CHAN_BITS-1:0] wr_chan_r;
-  header_t                       header_in_r;
-  logic                          new_block_in_r;
-  logic signed [      SUM_W-1:0] sum_r;
-  logic signed [      SUM_W-1:0] sum_nxt;
-  logic        [      NUM_W-1:0] num_r;
-  logic        [      NUM_W-1:0] num_nxt;
+  logic in_accept;
+  logic live_r;
+  logic in_first;
+  logic in_last;
+  logic plan_switch;
+  logic beam_switch;
+  logic new_block;
+  beam_idx_t in_beam;
+  beam_idx_t pend_beam;
+  logic [BEAMS-1:0][NCHAN-1:0] sk_flags;
+  logic [BEAMS-1:0][NCHAN-1:0] dead_prev_r;  // dead after the beam's previous spectrum
+  logic [NCHAN-1:0] excluded_first;
+  logic [NCHAN-2:0] excluded_vec_r;  // channels after the current one
+  logic excluded_now;
+  logic write_blocked;
+  logic start_allowed;
+  logic wr_bank_r;
+  logic [CHAN_BITS-1:0] wr_chan_r;
+  header_t header_in_r;
+  logic new_block_in_r;
+  logic signed [SUM_W-1:0] sum_r;
+  logic signed [SUM_W-1:0] sum_nxt;
+  logic [NUM_W-1:0] num_r;
+  logic [NUM_W-1:0] num_nxt;
 
   // SPECTRUM BUFFER
-  logic                          buf_wr_en;
-  logic        [    CHAN_BITS:0] buf_wr_addr;
-  word_t                         buf_wr_data;
-  logic                          buf_rd_en;
-  logic        [    CHAN_BITS:0] buf_rd_addr;
-  word_t                         buf_rd_data;
-  logic        [      BANKS-1:0] full_r;
-  logic        [      BANKS-1:0] resolved_r;
-  attr_t                         attr_r                                            [BANKS];
+  logic buf_wr_en;
+  logic [CHAN_BITS:0] buf_wr_addr;
+  word_t buf_wr_data;
+  logic buf_rd_en;
+  logic [CHAN_BITS:0] buf_rd_addr;
+  word_t buf_rd_data;
+  logic [BANKS-1:0] full_r;
+  logic [BANKS-1:0] resolved_r;
+  attr_t attr_r[BANKS];
 
   // MEAN PIPELINE
-  logic                          mean1_valid_r;
-  logic                          mean2_valid_r;
-  logic                          mean3_valid_r;
-  logic                          mean_busy;
-  logic                          mean_bank_r;
-  logic signed [      SUM_W-1:0] mean1_sum_r;
-  logic        [      NUM_W-1:0] mean1_num_r;
-  logic signed [      SUM_W-1:0] mean2_sum_r;
-  logic        [    RECIP_W-1:0] mean2_recip_r;
-  logic        [    RECIP_W-1:0] recip;
-  logic signed [     PROD_W-1:0] mean3_prod_r;
-  header_t                       header_pend_r;
-  logic                          pend_new_block_r;
-  logic                          pend_zerodm_en_r;
-  logic                          pend_impulse_en_r;
-  logic        [            7:0] pend_thresh_r;
-  logic        [            3:0] pend_log2m_r;
-  logic                          may_end_r;
-  logic signed [     PROD_W-1:0] mean_wide;
-  logic signed [     MEAN_W-1:0] mean;
-  logic        [     MEAN_W-1:0] mean_abs;
-  logic signed [   OFFSET_W-1:0] offset;
-  logic                          blank;
-  logic                          accumulate;
-  logic        [    BLOCK_W-1:0] block_base;
-  logic        [    BLOCK_W-1:0] block_next;
-  logic                          block_end;
-  logic        [    BLOCK_W-1:0] block_count_r                                     [BEAMS];
-  logic        [    BLOCK_W-1:0] last_block_base;
+  logic mean1_valid_r;
+  logic mean2_valid_r;
+  logic mean3_valid_r;
+  logic mean_busy;
+  logic mean_bank_r;
+  logic signed [SUM_W-1:0] mean1_sum_r;
+  logic [NUM_W-1:0] mean1_num_r;
+  logic signed [SUM_W-1:0] mean2_sum_r;
+  logic [RECIP_W-1:0] mean2_recip_r;
+  logic [RECIP_W-1:0] recip;
+  logic signed [PROD_W-1:0] mean3_prod_r;
+  header_t header_pend_r;
+  logic pend_new_block_r;
+  logic pend_zerodm_en_r;
+  logic pend_impulse_en_r;
+  logic [7:0] pend_thresh_r;
+  logic [3:0] pend_log2m_r;
+  logic may_end_r;
+  logic signed [PROD_W-1:0] mean_wide;
+  logic signed [MEAN_W-1:0] mean;
+  logic [MEAN_W-1:0] mean_abs;
+  logic signed [OFFSET_W-1:0] offset;
+  logic blank;
+  logic accumulate;
+  logic [BLOCK_W-1:0] block_base;
+  logic [BLOCK_W-1:0] block_next;
+  logic block_end;
+  logic [BLOCK_W-1:0] block_count_r[BEAMS];
+  logic [BLOCK_W-1:0] last_block_base;
 
   // SK TEST HANDSHAKE
-  logic                          test_pending_r;
-  beam_t                         test_beam_r;
-  logic                          test_sent_r;
-  logic                          test_start;
-  logic                          test_busy;
-  logic                          test_done;
-  logic                          flag_ev;
-  logic                          impulse_ev_r;
+  logic test_pending_r;
+  beam_t test_beam_r;
+  logic test_sent_r;
+  logic test_start;
+  logic test_busy;
+  logic test_done;
+  logic flag_ev;
+  logic impulse_ev_r;
 
   // READER
-  logic                          rd_active_r;
-  logic                          rd_bank_r;
-  logic        [  CHAN_BITS-1:0] rd_chan_r;
-  logic                          rd_go;
-  logic                          rd_issue;
-  logic                          rd_last;
-  logic                          rd1_valid_r;
-  logic                          rd1_bank_r;
-  logic        [  CHAN_BITS-1:0] rd1_chan_r;
-  logic                          rd2_valid_r;
-  logic                          rd2_bank_r;
-  logic        [  CHAN_BITS-1:0] rd2_chan_r;
-  word_t                         word_r;
-  attr_t                         rd2_attr;
-  logic signed [            5:0] q_shifted;
-  q_t                            q_clean;
-  samp_t                         out_samp;
-  logic                          out_push_ready;
-  logic        [OUT_LEVEL_W-1:0] out_level;
-  logic                          credit_ok;
+  logic rd_active_r;
+  logic rd_bank_r;
+  logic [CHAN_BITS-1:0] rd_chan_r;
+  logic rd_go;
+  logic rd_issue;
+  logic rd_last;
+  logic rd1_valid_r;
+  logic rd1_bank_r;
+  logic [CHAN_BITS-1:0] rd1_chan_r;
+  logic rd2_valid_r;
+  logic rd2_bank_r;
+  logic [CHAN_BITS-1:0] rd2_chan_r;
+  word_t word_r;
+  attr_t rd2_attr;
+  logic signed [5:0] q_shifted;
+  q_t q_clean;
+  samp_t out_samp;
+  logic out_push_ready;
+  logic [OUT_LEVEL_W-1:0] out_level;
+  logic credit_ok;
 
   // ==========================================================================
   // PLAN SWITCH

@@ -6,28 +6,28 @@ module igz_rfi_sk
     parameter int unsigned BEAMS = 1,
     localparam int unsigned CHAN_BITS = $clog2(NCHAN)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // ACCUMULATION, ONE CHANNEL PER CYCLE
-    input  logic                    i_acc_valid,
-    input  logic    [CHAN_BITS-1:0] i_acc_chan,
-    input  beam_t                   i_acc_beam,
-    input  dpower_t                 i_acc_power,
-    input  logic                    i_acc_first,    // first spectrum of the block
+    input  logic                      i_acc_valid,
+    input  logic    [  CHAN_BITS-1:0] i_acc_chan,
+    input  beam_t                     i_acc_beam,
+    input  dpower_t                   i_acc_power,
+    input  logic                      i_acc_first,    // first spectrum of the block
     // BLOCK-END TEST
-    input  logic                    i_test_start,
-    input  beam_t                   i_test_beam,
-    input  logic                    i_sk_en,
-    input  logic    [          3:0] i_sk_log2m,
-    input  logic    [         15:0] i_sk_lo,        // unsigned 4.12
-    input  logic    [         15:0] i_sk_hi,        // unsigned 4.12
-    output logic                    o_test_busy,
-    output logic                    o_test_done,
+    input  logic                      i_test_start,
+    input  beam_t                     i_test_beam,
+    input  logic                      i_sk_en,
+    input  logic    [            3:0] i_sk_log2m,
+    input  logic    [           15:0] i_sk_lo,        // unsigned 4.12
+    input  logic    [           15:0] i_sk_hi,        // unsigned 4.12
+    output logic                      o_test_busy,
+    output logic                      o_test_done,
     // FLAGS
-    input  logic                    i_flags_clear,
-    input  beam_t                   i_clear_beam,
-    output logic [BEAMS*NCHAN-1:0]  o_flags,        // bit NCHAN b + c for beam b, channel c
-    output logic                    o_flag_ev
+    input  logic                      i_flags_clear,
+    input  beam_t                     i_clear_beam,
+    output logic    [BEAMS*NCHAN-1:0] o_flags,        // bit NCHAN b + c for beam b, channel c
+    output logic                      o_flag_ev
 );
 
   localparam int unsigned LOG2M_MAX = 8;
@@ -58,72 +58,72 @@ module igz_rfi_sk
   } sums_t;
 
   // SUMS RAM
-  logic                    ram_wr_en;
-  logic  [SUMS_ADDR_W-1:0] ram_wr_addr;
-  sums_t                   ram_wr_data;
-  logic                    ram_rd_en;
-  logic  [SUMS_ADDR_W-1:0] ram_rd_addr;
-  sums_t                   ram_rd_data;
-  sums_t                   sums_r;
+  logic                      ram_wr_en;
+  logic    [SUMS_ADDR_W-1:0] ram_wr_addr;
+  sums_t                     ram_wr_data;
+  logic                      ram_rd_en;
+  logic    [SUMS_ADDR_W-1:0] ram_rd_addr;
+  sums_t                     ram_rd_data;
+  sums_t                     sums_r;
 
   // ACCUMULATION PIPELINE
-  logic                    acc1_valid_r;
-  logic    [CHAN_BITS-1:0] acc1_chan_r;
-  beam_t                   acc1_beam_r;
-  beam_t                   acc2_beam_r;
-  beam_t                   acc3_beam_r;
-  beam_t                   acc4_beam_r;
-  dpower_t                 acc1_power_r;
-  logic                    acc1_first_r;
-  logic                    acc2_valid_r;
-  logic    [CHAN_BITS-1:0] acc2_chan_r;
-  dpower_t                 acc2_power_r;
-  logic                    acc2_first_r;
-  logic                    acc3_valid_r;
-  logic    [CHAN_BITS-1:0] acc3_chan_r;
-  logic    [     S1_W-1:0] acc3_s1_r;
-  logic    [     S2_W-1:0] acc3_s2_base_r;
-  logic    [    PSQ_W-1:0] acc3_power_sq_r;
-  logic                    acc4_valid_r;
-  logic    [CHAN_BITS-1:0] acc4_chan_r;
-  sums_t                   acc4_sums_r;
-  logic                    acc_busy;
+  logic                      acc1_valid_r;
+  logic    [  CHAN_BITS-1:0] acc1_chan_r;
+  beam_t                     acc1_beam_r;
+  beam_t                     acc2_beam_r;
+  beam_t                     acc3_beam_r;
+  beam_t                     acc4_beam_r;
+  dpower_t                   acc1_power_r;
+  logic                      acc1_first_r;
+  logic                      acc2_valid_r;
+  logic    [  CHAN_BITS-1:0] acc2_chan_r;
+  dpower_t                   acc2_power_r;
+  logic                      acc2_first_r;
+  logic                      acc3_valid_r;
+  logic    [  CHAN_BITS-1:0] acc3_chan_r;
+  logic    [       S1_W-1:0] acc3_s1_r;
+  logic    [       S2_W-1:0] acc3_s2_base_r;
+  logic    [      PSQ_W-1:0] acc3_power_sq_r;
+  logic                      acc4_valid_r;
+  logic    [  CHAN_BITS-1:0] acc4_chan_r;
+  sums_t                     acc4_sums_r;
+  logic                      acc_busy;
 
   // TEST SEQUENCER
-  logic                    test_pending_r;
-  logic                    test_run_r;
-  logic                    test_phase_r;
-  logic    [CHAN_BITS-1:0] test_issue_chan_r;
-  logic                    test_issue_done_r;
-  logic                    test_issue;
-  logic                    test_begin;
-  logic                    sk_en_r;
-  logic    [          3:0] sk_log2m_r;
-  logic    [  BOUND_W-1:0] sk_lo_r;
-  logic    [  BOUND_W-1:0] sk_hi_r;
-  beam_t                   test_beam_r;
+  logic                      test_pending_r;
+  logic                      test_run_r;
+  logic                      test_phase_r;
+  logic    [  CHAN_BITS-1:0] test_issue_chan_r;
+  logic                      test_issue_done_r;
+  logic                      test_issue;
+  logic                      test_begin;
+  logic                      sk_en_r;
+  logic    [            3:0] sk_log2m_r;
+  logic    [    BOUND_W-1:0] sk_lo_r;
+  logic    [    BOUND_W-1:0] sk_hi_r;
+  beam_t                     test_beam_r;
 
   // TEST PIPELINE
-  logic                    test1_valid_r;
-  logic                    test2_valid_r;
-  logic                    test3_valid_r;
-  logic                    test4_valid_r;
-  logic                    test5_valid_r;
-  logic                    test6_valid_r;
-  logic    [     SQ_W-1:0] sq_r;
-  logic    [    MS2_W-1:0] ms2_r;
-  logic    [    MS2_W-1:0] ms2_hold_r;
-  logic    [  BOUND_W-1:0] mul_bound_r;
-  logic    [   PART_W-1:0] part_high_r;
-  logic    [   PART_W-1:0] part_low_r;
-  logic    [   PROD_W-1:0] prod_r;
-  logic                    lo_ok_r;
-  logic                    in_bounds;
-  logic                    flag_new;
-  logic    [CHAN_BITS-1:0] flag_chan_r;
-  logic                    flag_last;
-  logic [BEAMS*NCHAN-1:0]  flags_r;
-  logic                    flag_ev_r;
+  logic                      test1_valid_r;
+  logic                      test2_valid_r;
+  logic                      test3_valid_r;
+  logic                      test4_valid_r;
+  logic                      test5_valid_r;
+  logic                      test6_valid_r;
+  logic    [       SQ_W-1:0] sq_r;
+  logic    [      MS2_W-1:0] ms2_r;
+  logic    [      MS2_W-1:0] ms2_hold_r;
+  logic    [    BOUND_W-1:0] mul_bound_r;
+  logic    [     PART_W-1:0] part_high_r;
+  logic    [     PART_W-1:0] part_low_r;
+  logic    [     PROD_W-1:0] prod_r;
+  logic                      lo_ok_r;
+  logic                      in_bounds;
+  logic                      flag_new;
+  logic    [  CHAN_BITS-1:0] flag_chan_r;
+  logic                      flag_last;
+  logic    [BEAMS*NCHAN-1:0] flags_r;
+  logic                      flag_ev_r;
 
   // ==========================================================================
   // SUMS RAM
@@ -142,10 +142,13 @@ module igz_rfi_sk
       .o_rd_data(ram_rd_data)
   );
 
-  assign ram_rd_en   = i_acc_valid || test_issue;
-  assign ram_rd_addr = test_issue ? sums_addr(test_beam_r, test_issue_chan_r) :
-      sums_addr(i_acc_beam, i_acc_chan);
-  assign ram_wr_en   = acc4_valid_r;
+  assign ram_rd_en = i_acc_valid || test_issue;
+  assign ram_rd_addr = test_issue ? sums_addr(
+      test_beam_r, test_issue_chan_r
+  ) : sums_addr(
+      i_acc_beam, i_acc_chan
+  );
+  assign ram_wr_en = acc4_valid_r;
   assign ram_wr_addr = sums_addr(acc4_beam_r, acc4_chan_r);
   assign ram_wr_data = acc4_sums_r;
 
@@ -359,10 +362,15 @@ module igz_rfi_sk
   a_sums_no_rmw_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_valid |->
-      !(acc1_valid_r && (sums_addr(acc1_beam_r, acc1_chan_r) == ram_rd_addr)) &&
-      !(acc2_valid_r && (sums_addr(acc2_beam_r, acc2_chan_r) == ram_rd_addr)) &&
-      !(acc3_valid_r && (sums_addr(acc3_beam_r, acc3_chan_r) == ram_rd_addr)) &&
-      !(acc4_valid_r && (sums_addr(acc4_beam_r, acc4_chan_r) == ram_rd_addr)));
+      !(acc1_valid_r && (sums_addr(
+      acc1_beam_r, acc1_chan_r
+  ) == ram_rd_addr)) && !(acc2_valid_r && (sums_addr(
+      acc2_beam_r, acc2_chan_r
+  ) == ram_rd_addr)) && !(acc3_valid_r && (sums_addr(
+      acc3_beam_r, acc3_chan_r
+  ) == ram_rd_addr)) && !(acc4_valid_r && (sums_addr(
+      acc4_beam_r, acc4_chan_r
+  ) == ram_rd_addr)));
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_acc_valid, i_test_start, i_flags_clear}

@@ -161,38 +161,38 @@ module tb_norm4;
 
   int unsigned errors = 0;
   int unsigned run_cycle = 0;
-  bit          compare_ref = 1'b1;  // the run has no plan switch after the first plan
+  bit compare_ref = 1'b1;  // the run has no plan switch after the first plan
   int unsigned period[BEAMS];  // cycles between spectra of a beam, 0 for always
   int unsigned gap_pct = 10;  // idle cycles inside a spectrum
   int unsigned out_ready_pct = 90;
   int unsigned free_delay_max = 300;
-  bit          supply_on = 1'b0;
-  bit          withhold[BEAMS];  // slots of the beam are not given back
-  plan_t       next_plan;
+  bit supply_on = 1'b0;
+  bit withhold[BEAMS];  // slots of the beam are not given back
+  plan_t next_plan;
 
   // Front-end supply
   int unsigned waiting[BEAMS];  // spectra at the beam's input slots
   int unsigned arrival[BEAMS];
-  count_t      next_count[BEAMS];
+  count_t next_count[BEAMS];
 
   // Reference decimation, plan switch and credits
-  bit          m_plan_valid;
+  bit m_plan_valid;
   int unsigned m_decim;
-  bit          m_epoch;
+  bit m_epoch;
   int unsigned m_phase[BEAMS];
-  time_t       m_t[BEAMS];
-  bit          m_regroup[BEAMS];
-  bit          m_rflag[BEAMS];
-  bit          m_open[BEAMS];
+  time_t m_t[BEAMS];
+  bit m_regroup[BEAMS];
+  bit m_rflag[BEAMS];
+  bit m_open[BEAMS];
   int unsigned m_out[BEAMS];  // batches holding a credit
-  bit          m_grp_fill[BEAMS];
-  bit          m_grp_restart[BEAMS];
-  count_t      m_grp_count[BEAMS];
+  bit m_grp_fill[BEAMS];
+  bit m_grp_restart[BEAMS];
+  count_t m_grp_count[BEAMS];
   int unsigned m_acc[BEAMS][NCHAN];
-  sample_t     expect_q[BEAMS][$];
-  spectrum_t   ref_q[BEAMS][$];
-  sample_t     dut_q[BEAMS][$];
-  sample_t     ref_out_q[BEAMS][$];
+  sample_t expect_q[BEAMS][$];
+  spectrum_t ref_q[BEAMS][$];
+  sample_t dut_q[BEAMS][$];
+  sample_t ref_out_q[BEAMS][$];
   int unsigned free_at[BEAMS][$];
 
   // Statistics of the runs
@@ -228,8 +228,12 @@ module tb_norm4;
     decim_change = 1'b0;
     if (taker) begin
       if (!group_start || (m_t[b][1:0] != 2'b00)) begin
-        fail($sformatf("plan taken by beam %0d at t %0d phase %0d, not at a batch boundary", b,
-                       m_t[b], m_phase[b]));
+        fail($sformatf(
+             "plan taken by beam %0d at t %0d phase %0d, not at a batch boundary",
+             b,
+             m_t[b],
+             m_phase[b]
+             ));
       end
       decim_change = !m_plan_valid || (int'(next_plan.decim) != m_decim);
       for (int unsigned o = 0; o < BEAMS; o++) begin
@@ -267,7 +271,7 @@ module tb_norm4;
         end
       end
     end
-    m_regroup[b] = 1'b0;
+    m_regroup[b]  = 1'b0;
     m_grp_fill[b] = m_grp_fill[b] || s.fill;
     for (int unsigned c = 0; c < NCHAN; c++) begin
       m_acc[b][c] += s.fill ? 0 : s.power[c];
@@ -292,11 +296,11 @@ module tb_norm4;
   function automatic spectrum_t make_spectrum(int unsigned b);
     spectrum_t s;
     bit impulse;
-    s.beam = b;
-    s.count = next_count[b];
-    s.fill = ($urandom_range(99) < 2);
+    s.beam   = b;
+    s.count  = next_count[b];
+    s.fill   = ($urandom_range(99) < 2);
     s.resync = ($urandom_range(199) == 0);
-    impulse = ($urandom_range(199) == 0);
+    impulse  = ($urandom_range(199) == 0);
     for (int unsigned c = 0; c < NCHAN; c++) begin
       if (s.fill) s.power[c] = '0;
       else if (impulse) s.power[c] = 8'd250;
@@ -341,14 +345,24 @@ module tb_norm4;
         expected = m_open[b] || (m_out[b] < STAGE_SLOTS);
         if (!(fe_active && (fe_spec.beam == b)) && (fe_quiet[b] >= 3) &&
             (beam_ready[b] != expected)) begin
-          fail($sformatf("beam %0d ready %0d, expected %0d (open %0d, slots held %0d)", b,
-                         beam_ready[b], expected, m_open[b], m_out[b]));
+          fail($sformatf(
+               "beam %0d ready %0d, expected %0d (open %0d, slots held %0d)",
+               b,
+               beam_ready[b],
+               expected,
+               m_open[b],
+               m_out[b]
+               ));
         end
         if (withhold[b] && !expected && (waiting[b] != 0)) n_withheld_stall++;
         if (!(fe_active && (fe_spec.beam == b)) && (fe_quiet[b] >= 3) &&
             (u_norm.u_decim.g_multi.credit_r[b] != STAGE_SLOTS - m_out[b])) begin
-          fail($sformatf("beam %0d has %0d credits, expected %0d", b,
-                         u_norm.u_decim.g_multi.credit_r[b], STAGE_SLOTS - m_out[b]));
+          fail($sformatf(
+               "beam %0d has %0d credits, expected %0d",
+               b,
+               u_norm.u_decim.g_multi.credit_r[b],
+               STAGE_SLOTS - m_out[b]
+               ));
         end
       end
 
@@ -370,8 +384,9 @@ module tb_norm4;
         end
       end
 
-      if (fe_active && !(spec_valid && !spec_ready) &&
-          !((fe_pair != 0) && ($urandom_range(99) < gap_pct))) begin
+      if (fe_active && !(spec_valid && !spec_ready) && !((fe_pair != 0) && ($urandom_range(
+              99
+          ) < gap_pct))) begin
         spec_valid <= 1'b1;
         spec.power <= fe_spec.power[2*fe_pair];
         spec.power_hi <= fe_spec.power[2*fe_pair+1];
@@ -492,8 +507,8 @@ module tb_norm4;
           fail($sformatf("sample of beam %0d", b));
         end else begin
           if (out_samp.first != (c == 0) || out_samp.last != (c == NCHAN - 1)) begin
-            fail($sformatf("beam %0d channel %0d: first %0d last %0d", b, c, out_samp.first,
-                           out_samp.last));
+            fail($sformatf(
+                 "beam %0d channel %0d: first %0d last %0d", b, c, out_samp.first, out_samp.last));
           end
           if (c == 0) begin
             out_cur[b].t = out_samp.t;
@@ -504,8 +519,8 @@ module tb_norm4;
           end else if ((out_samp.t != out_cur[b].t) || (out_samp.epoch != out_cur[b].epoch) ||
                        (out_samp.restart != out_cur[b].restart) ||
                        (out_samp.fill != out_cur[b].fill) || (out_samp.count != out_cur[b].count)) begin
-            fail($sformatf("beam %0d t %0d: sample fields change at channel %0d", b,
-                           out_cur[b].t, c));
+            fail($sformatf("beam %0d t %0d: sample fields change at channel %0d", b, out_cur[b].t, c
+                 ));
           end
           out_cur[b].power[c] = out_samp.power;
           out_cur[b].q[c] = out_samp.q;
@@ -551,17 +566,34 @@ module tb_norm4;
     e = expect_q[b].pop_front();
     if ((got.t != e.t) || (got.epoch != e.epoch) || (got.restart != e.restart) ||
         (got.fill != e.fill) || (got.count != e.count)) begin
-      fail($sformatf("beam %0d: got t %0d epoch %0d restart %0d fill %0d count %0d, expected t %0d epoch %0d restart %0d fill %0d count %0d",
-                     b, got.t, got.epoch, got.restart, got.fill, got.count, e.t, e.epoch,
-                     e.restart, e.fill, e.count));
+      fail($sformatf(
+           "beam %0d: got t %0d epoch %0d restart %0d fill %0d count %0d, expected t %0d epoch %0d restart %0d fill %0d count %0d",
+           b,
+           got.t,
+           got.epoch,
+           got.restart,
+           got.fill,
+           got.count,
+           e.t,
+           e.epoch,
+           e.restart,
+           e.fill,
+           e.count
+           ));
     end
     // The constant channel of beam 3 and the bursty ones can go dead, and
     // their power then reads zero
     for (int unsigned c = 0; c < NCHAN; c++) begin
       if ((got.power[c] != e.power[c]) &&
           !((((b == 3) && (c == 7)) || (c == 5)) && (got.power[c] == 0))) begin
-        fail($sformatf("beam %0d t %0d channel %0d: power %0d, expected %0d", b, got.t, c,
-                       got.power[c], e.power[c]));
+        fail($sformatf(
+             "beam %0d t %0d channel %0d: power %0d, expected %0d",
+             b,
+             got.t,
+             c,
+             got.power[c],
+             e.power[c]
+             ));
       end
     end
     if (compare_ref) dut_q[b].push_back(got);
@@ -599,13 +631,22 @@ module tb_norm4;
         n_ref_compared++;
         if ((got.t != want.t) || (got.epoch != want.epoch) || (got.restart != want.restart) ||
             (got.fill != want.fill) || (got.count != want.count)) begin
-          fail($sformatf("beam %0d t %0d: fields differ from the single-beam unit (t %0d)", b,
-                         got.t, want.t));
+          fail($sformatf(
+               "beam %0d t %0d: fields differ from the single-beam unit (t %0d)", b, got.t, want.t
+               ));
         end
         for (int unsigned c = 0; c < NCHAN; c++) begin
           if ((got.q[c] != want.q[c]) || (got.power[c] != want.power[c])) begin
-            fail($sformatf("beam %0d t %0d channel %0d: q %0d power %0d, single beam q %0d power %0d",
-                           b, got.t, c, got.q[c], got.power[c], want.q[c], want.power[c]));
+            fail($sformatf(
+                 "beam %0d t %0d channel %0d: q %0d power %0d, single beam q %0d power %0d",
+                 b,
+                 got.t,
+                 c,
+                 got.q[c],
+                 got.power[c],
+                 want.q[c],
+                 want.power[c]
+                 ));
           end
         end
       end
@@ -628,13 +669,12 @@ module tb_norm4;
     end else begin
       if (clear_beam < BEAMS) begin
         if (sk_flags[clear_beam] != '0) begin
-          fail($sformatf("beam %0d: SK flags %h kept at a new block", clear_beam,
-                         sk_flags[clear_beam]));
+          fail($sformatf(
+               "beam %0d: SK flags %h kept at a new block", clear_beam, sk_flags[clear_beam]));
         end
         for (int unsigned b = 0; b < BEAMS; b++) begin
           if ((b != clear_beam) && (sk_flags[b] != flags_before[b])) begin
-            fail($sformatf("beam %0d: SK flags changed at a new block of beam %0d", b,
-                           clear_beam));
+            fail($sformatf("beam %0d: SK flags changed at a new block of beam %0d", b, clear_beam));
           end
         end
         clear_beam = BEAMS;
@@ -643,7 +683,7 @@ module tb_norm4;
         int unsigned b;
         b = norm_samp.beam;
         if (norm_samp.restart || (rfi_seen[b] && (norm_samp.epoch != rfi_prev_epoch[b]))) begin
-          clear_beam = b;
+          clear_beam   = b;
           flags_before = sk_flags;
           if (sk_flags[b] != '0) n_flag_clears++;
           if (!norm_samp.restart && (sk_flags[b] != '0)) n_epoch_clears++;
@@ -651,6 +691,14 @@ module tb_norm4;
         rfi_seen[b] = 1'b1;
         rfi_prev_epoch[b] = norm_samp.epoch;
       end
+    end
+  end
+
+  // Beams in which channel 7 was seen dead
+  logic [BEAMS-1:0] dead_seen = '0;
+  always @(posedge clk) begin
+    for (int unsigned b = 0; b < BEAMS; b++) begin
+      if (dead[b][7]) dead_seen[b] <= 1'b1;
     end
   end
 
@@ -716,7 +764,7 @@ module tb_norm4;
       ref_pending[b] = 1'b1;
     end
     dut_pending = 1'b1;
-    run_cycle = 0;
+    run_cycle   = 0;
     @(posedge clk);
     rst_n = 1'b1;
     supply_on = 1'b1;
@@ -738,23 +786,29 @@ module tb_norm4;
     end
     for (int unsigned b = 0; b < BEAMS; b++) begin
       if (expect_q[b].size() != 0) begin
-        fail($sformatf("run %s: beam %0d, %0d samples never came out", name, b,
-                       expect_q[b].size()));
+        fail($sformatf("run %s: beam %0d, %0d samples never came out", name, b, expect_q[b].size()
+             ));
       end
       if (compare_ref && ((dut_q[b].size() != 0) || (ref_out_q[b].size() != 0))) begin
-        fail($sformatf("run %s: beam %0d, %0d four-beam and %0d single-beam samples unmatched",
-                       name, b, dut_q[b].size(), ref_out_q[b].size()));
+        fail($sformatf(
+             "run %s: beam %0d, %0d four-beam and %0d single-beam samples unmatched",
+             name,
+             b,
+             dut_q[b].size(),
+             ref_out_q[b].size()
+             ));
       end
       if (m_out[b] != (m_open[b] ? 1 : 0) + free_at[b].size()) begin
         fail($sformatf("run %s: beam %0d holds %0d slots after the drain", name, b, m_out[b]));
       end
     end
     if (n_flips != n_switches) begin
-      fail($sformatf("run %s: the output epoch flipped %0d times for %0d switches", name, n_flips,
-                     n_switches));
+      fail($sformatf(
+           "run %s: the output epoch flipped %0d times for %0d switches", name, n_flips, n_switches
+           ));
     end
-    $display("run %s: samples per beam %0d %0d %0d %0d, compared with single beams %0d",
-             name, n_samples[0], n_samples[1], n_samples[2], n_samples[3], n_ref_compared);
+    $display("run %s: samples per beam %0d %0d %0d %0d, compared with single beams %0d", name,
+             n_samples[0], n_samples[1], n_samples[2], n_samples[3], n_ref_compared);
   endtask
 
   task automatic wait_samples(int unsigned beam, int unsigned count);
@@ -799,10 +853,10 @@ module tb_norm4;
     compare_ref = 1'b1;
     period = '{40, 70, 0, 110};
     start_run("decim1", 1);
+    dead_seen = '0;
     wait_samples(3, 150);
-    if (!dead[3][7] || dead[0][7] || dead[1][7] || dead[2][7]) begin
-      fail($sformatf("dead flags of channel 7: %b, expected beam 3 alone",
-                     {dead[3][7], dead[2][7], dead[1][7], dead[0][7]}));
+    if (dead_seen != 4'b1000) begin
+      fail($sformatf("channel 7 was dead in beams %b, expected beam 3 alone", dead_seen));
     end
     drain_run("decim1");
 
@@ -818,7 +872,7 @@ module tb_norm4;
     gap_pct = 0;
     out_ready_pct = 100;
     start_run("decim8", 8);
-    n_pairs_taken = 0;
+    n_pairs_taken   = 0;
     n_supply_cycles = 0;
     wait_samples(2, 12);
     withhold[2] = 1'b1;
@@ -854,15 +908,16 @@ module tb_norm4;
     wait_samples(1, 30);
     drain_run("switch");
 
-    $display("plan switches that caught a beam mid-batch %0d, partial sums dropped %0d",
-             n_marked, n_regroup);
-    $display("cycles beam 2 waited for a slot %0d, SK flags %0d, impulses %0d, back-to-back pairs %0d",
-             n_withheld_stall, n_sk_flags, n_impulses, n_pairs_back_to_back);
+    $display("plan switches that caught a beam mid-batch %0d, partial sums dropped %0d", n_marked,
+             n_regroup);
+    $display(
+        "cycles beam 2 waited for a slot %0d, SK flags %0d, impulses %0d, back-to-back pairs %0d",
+        n_withheld_stall, n_sk_flags, n_impulses, n_pairs_back_to_back);
     $display("resynchronizations inside a group %0d, lane 0 restarted in an open batch %0d",
              n_resync_mid_group, n_lane0_again);
     if (n_lane0_again == 0) fail("lane 0 never restarted inside an open batch");
-    $display("SK flag vectors cleared at a new block %0d, by a new epoch alone %0d",
-             n_flag_clears, n_epoch_clears);
+    $display("SK flag vectors cleared at a new block %0d, by a new epoch alone %0d", n_flag_clears,
+             n_epoch_clears);
     if (n_epoch_clears == 0) fail("no SK flag vector was cleared by a new epoch alone");
     if (n_flag_clears == 0) fail("no SK flag vector was cleared at a new block");
     if (n_resync_mid_group == 0) fail("no resynchronization dropped a partial sum");
