@@ -68,7 +68,7 @@ module igz_norm
   // never used and no enable fans out over the pipeline. With one beam this
   // gates the input; with several it gates the serializer behind the
   // decimation sums, and the input waits on the pair FIFO there.
-  logic ready_r;
+  logic room_r;
   logic in_room;
   logic in_accept;
   logic fifo_push;
@@ -80,14 +80,14 @@ module igz_norm
   samp_t out_data;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
 
-  assign o_spec_ready = (BEAMS > 1) ? in_room : ready_r;
+  assign o_spec_ready = (BEAMS > 1) ? in_room : room_r;
   assign in_accept = i_spec_valid && o_spec_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r <= 1'b0;
+      room_r <= 1'b0;
     end else begin
-      ready_r <= (fifo_level <= FIFO_LEVEL_W'(READY_LEVEL));
+      room_r <= (fifo_level <= FIFO_LEVEL_W'(READY_LEVEL));
     end
   end
 
@@ -122,7 +122,7 @@ module igz_norm
       .o_tag_wr_en   (tag_wr_en),
       .o_tag_wr_index(tag_wr_index),
       .o_tag_wr_data (tag_wr_data),
-      .i_issue_ok    (ready_r),
+      .i_issue_ok    (room_r),
       .o_sum_valid   (sum_valid),
       .o_sum_ch      (sum_ch),
       .o_sum_tag     (sum_tag),
@@ -306,6 +306,19 @@ module igz_norm
   assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_spec_ready);
   a_none_taken_after_reset :
   assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !in_accept);
+  // Channels of a spectrum leave with one beam
+  beam_t out_beam_r;
+  always_ff @(posedge i_clk) begin
+    if (o_samp_valid && i_samp_ready) begin
+      out_beam_r <= o_samp.beam;
+    end
+  end
+  a_out_beam_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_samp_valid && !o_samp.first |-> (o_samp.beam == out_beam_r));
+  a_out_beam_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_samp_valid |-> (32'(o_samp.beam) < BEAMS));
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
   a_d4_range :
