@@ -63,6 +63,13 @@ module igz_norm_decim
     logic [PARAM_W-1:0] spectra_m1;
   } nplan_t;
 
+  // Index of the per-beam state, a constant zero with one beam
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beam_idx_t beam_index(beam_t beam);
+    beam_index = (BEAMS > 1) ? beam[BEAM_IDX_W-1:0] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // floor(log2(warm + 1))
   function automatic logic [SHIFT_W-1:0] log_of(logic [WARM_W-1:0] warm);
     logic [WARM_W:0] plus_one;
@@ -165,19 +172,20 @@ module igz_norm_decim
   logic rflag_b;
   logic regroup_b;
 
-  assign cur = (BEAMS > 1) ? beam_idx_t'(in_spec_r.beam) : '0;
-  assign phase_b = phase_r[cur];
-  assign grp_fill_b = grp_fill_r[cur];
-  assign grp_restart_b = grp_restart_r[cur];
-  assign grp_count_b = grp_count_r[cur];
-  assign t_b = t_r[cur];
-  assign t_plus_b = t_plus_r[cur];
-  assign warm_b = warm_r[cur];
-  assign warm_log_b = warm_log_r[cur];
-  assign warm_zero_b = warm_zero_r[cur];
-  assign warm_two_b = warm_two_r[cur];
-  assign rflag_b = rflag_r[cur];
-  assign regroup_b = regroup_r[cur];
+  // Reads index through the function so that one beam reads a constant entry
+  assign cur = beam_index(in_spec_r.beam);
+  assign phase_b = phase_r[beam_index(in_spec_r.beam)];
+  assign grp_fill_b = grp_fill_r[beam_index(in_spec_r.beam)];
+  assign grp_restart_b = grp_restart_r[beam_index(in_spec_r.beam)];
+  assign grp_count_b = grp_count_r[beam_index(in_spec_r.beam)];
+  assign t_b = t_r[beam_index(in_spec_r.beam)];
+  assign t_plus_b = t_plus_r[beam_index(in_spec_r.beam)];
+  assign warm_b = warm_r[beam_index(in_spec_r.beam)];
+  assign warm_log_b = warm_log_r[beam_index(in_spec_r.beam)];
+  assign warm_zero_b = warm_zero_r[beam_index(in_spec_r.beam)];
+  assign warm_two_b = warm_two_r[beam_index(in_spec_r.beam)];
+  assign rflag_b = rflag_r[beam_index(in_spec_r.beam)];
+  assign regroup_b = regroup_r[beam_index(in_spec_r.beam)];
 
   // Decisions at the first channel of an input spectrum
   logic in_fire;
