@@ -867,6 +867,14 @@ module tb_norm4;
     wait_samples(0, 60);
     drain_run("decim6");
 
+    // Reset in mid-traffic, with batches open and slots held in every beam
+    free_delay_max = 300;
+    start_run("before reset", 2);
+    wait_samples(0, 25);
+    start_run("after reset", 5);
+    wait_samples(0, 20);
+    drain_run("after reset");
+
     // DECIM 8 at full rate, with the slots of beam 2 withheld for a while
     free_delay_max = 300;
     gap_pct = 0;
