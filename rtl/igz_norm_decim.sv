@@ -647,10 +647,12 @@ module igz_norm_decim
 
     logic open_nxt[BEAMS];
     logic [CREDIT_W-1:0] credit_nxt[BEAMS];
+    logic [BEAMS-1:0] first_taken;  // first transfer of a beam's spectrum taken now
 
     always_comb begin
       for (int unsigned b = 0; b < BEAMS; b++) begin
-        open_nxt[b]   = open_r[b];
+        first_taken[b] = i_accept && i_spec.first && (i_spec.beam == BEAM_W'(b));
+        open_nxt[b] = open_r[b];
         credit_nxt[b] = credit_r[b] + CREDIT_W'(i_slot_free[b]);
         if (beam_idx_t'(b) == cur) begin
           if (credit_take) begin
@@ -674,7 +676,14 @@ module igz_norm_decim
         for (int unsigned b = 0; b < BEAMS; b++) begin
           open_r[b]   <= open_nxt[b];
           credit_r[b] <= credit_nxt[b];
-          ready_r[b]  <= open_nxt[b] || (credit_nxt[b] != '0);
+          // A spectrum takes its credit a stage after its first transfer, and
+          // the front end may choose the beam again in the cycle between. For
+          // that cycle the beam is ready only if a credit is left either way.
+          if (first_taken[b]) begin
+            ready_r[b] <= (credit_nxt[b] >= CREDIT_W'(2));
+          end else begin
+            ready_r[b] <= open_nxt[b] || (credit_nxt[b] != '0);
+          end
         end
       end
     end
@@ -683,11 +692,14 @@ module igz_norm_decim
 
 `ifndef SYNTHESIS
     logic live_r;
+    logic [BEAMS-1:0] first_taken_r;
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         live_r <= 1'b0;
+        first_taken_r <= '0;
       end else begin
         live_r <= 1'b1;
+        first_taken_r <= first_taken;
       end
     end
 
@@ -707,7 +719,10 @@ module igz_norm_decim
           credit_r[b] <= CREDIT_W'(STAGE_SLOTS));
       a_ready_registered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          live_r |-> (ready_r[b] == (open_r[b] || (credit_r[b] != '0))));
+          live_r && !first_taken_r[b] |-> (ready_r[b] == (open_r[b] || (credit_r[b] != '0))));
+      a_ready_after_first :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          first_taken_r[b] |-> (ready_r[b] == (credit_r[b] >= CREDIT_W'(2))));
       a_start_with_room :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_accept && i_spec.first && (i_spec.beam == BEAM_W'(b)) |-> ready_r[b])

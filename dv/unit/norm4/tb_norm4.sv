@@ -201,6 +201,7 @@ module tb_norm4;
   int unsigned n_marked;  // plan switches that caught a beam mid-batch
   int unsigned n_regroup;  // partial sums dropped by a change of DECIM
   int unsigned n_withheld_stall;
+  int unsigned n_no_credit;  // cycles a beam waited with no staging slot
   int unsigned n_sk_flags;
   int unsigned n_impulses;
   int unsigned n_pairs_back_to_back;
@@ -321,13 +322,22 @@ module tb_norm4;
   int unsigned fe_rr = 0;
   spectrum_t fe_spec;
   bit fe_taker;
+  bit next_valid = 1'b0;  // the next spectrum, chosen while the current one is sent
+  spectrum_t next_spec;
   int unsigned fe_quiet[BEAMS];  // cycles since the beam's last transfer or slot
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fe_active = 1'b0;
+      fe_active  = 1'b0;
+      next_valid = 1'b0;
       spec_valid <= 1'b0;
     end else begin
+      bit choose_ok;
+      bit gap;
+      // As the front end does, the next beam is chosen from the cycle after
+      // the current spectrum's first transfer was taken, with the ready of
+      // that cycle.
+      choose_ok = !fe_active || (fe_pair >= 1);
       if (dut_taken) fe_taker = 1'b1;
       if (spec_valid && spec_ready) begin
         if (fe_pair == PAIRS - 1) begin
@@ -342,9 +352,10 @@ module tb_norm4;
       // Credits as the reference counts them
       for (int unsigned b = 0; b < BEAMS; b++) begin
         bit expected;
+        bit busy;
         expected = m_open[b] || (m_out[b] < STAGE_SLOTS);
-        if (!(fe_active && (fe_spec.beam == b)) && (fe_quiet[b] >= 3) &&
-            (beam_ready[b] != expected)) begin
+        busy = (fe_active && (fe_spec.beam == b)) || (fe_quiet[b] < 3);
+        if (!busy && (beam_ready[b] != expected)) begin
           fail($sformatf(
                "beam %0d ready %0d, expected %0d (open %0d, slots held %0d)",
                b,
@@ -354,9 +365,7 @@ module tb_norm4;
                m_out[b]
                ));
         end
-        if (withhold[b] && !expected && (waiting[b] != 0)) n_withheld_stall++;
-        if (!(fe_active && (fe_spec.beam == b)) && (fe_quiet[b] >= 3) &&
-            (u_norm.u_decim.g_multi.credit_r[b] != STAGE_SLOTS - m_out[b])) begin
+        if (!busy && (u_norm.u_decim.g_multi.credit_r[b] != STAGE_SLOTS - m_out[b])) begin
           fail($sformatf(
                "beam %0d has %0d credits, expected %0d",
                b,
@@ -364,29 +373,36 @@ module tb_norm4;
                STAGE_SLOTS - m_out[b]
                ));
         end
+        if (withhold[b] && !expected && (waiting[b] != 0)) n_withheld_stall++;
+        if (!expected && (waiting[b] != 0)) n_no_credit++;
       end
 
-      if (!fe_active) begin
+      if (!next_valid && choose_ok) begin
         for (int unsigned k = 0; k < BEAMS; k++) begin
           int unsigned b;
           b = (fe_rr + k) % BEAMS;
           if ((waiting[b] != 0) && beam_ready[b]) begin
-            fe_spec = make_spectrum(b);
+            next_spec = make_spectrum(b);
             next_count[b]++;
             waiting[b]--;
-            ref_q[b].push_back(fe_spec);
-            fe_active = 1'b1;
-            fe_pair = 0;
-            fe_taker = 1'b0;
+            ref_q[b].push_back(next_spec);
+            next_valid = 1'b1;
             fe_rr = b + 1;
             break;
           end
         end
       end
 
-      if (fe_active && !(spec_valid && !spec_ready) && !((fe_pair != 0) && ($urandom_range(
-              99
-          ) < gap_pct))) begin
+      if (!fe_active && next_valid) begin
+        fe_spec = next_spec;
+        next_valid = 1'b0;
+        fe_active = 1'b1;
+        fe_pair = 0;
+        fe_taker = 1'b0;
+      end
+
+      gap = (fe_pair != 0) && ($urandom_range(99) < gap_pct);
+      if (fe_active && !(spec_valid && !spec_ready) && !gap) begin
         spec_valid <= 1'b1;
         spec.power <= fe_spec.power[2*fe_pair];
         spec.power_hi <= fe_spec.power[2*fe_pair+1];
@@ -778,7 +794,7 @@ module tb_norm4;
     quiet = 0;
     while (quiet < QUIET_CYCLES) begin
       @(posedge clk);
-      quiet = (out_valid || fe_active || spec_valid) ? 0 : quiet + 1;
+      quiet = (out_valid || fe_active || next_valid || spec_valid) ? 0 : quiet + 1;
       if (run_cycle > CYCLE_LIMIT) begin
         fail($sformatf("run %s: cycle limit reached", name));
         break;
@@ -875,7 +891,16 @@ module tb_norm4;
     wait_samples(0, 20);
     drain_run("after reset");
 
+    // One beam alone, choosing its next spectrum right after its first
+    // transfer, while its slots come back slowly
+    period = '{1_000_000, 1_000_000, 0, 1_000_000};
+    free_delay_max = 3000;
+    start_run("one beam", 1);
+    wait_samples(2, 80);
+    drain_run("one beam");
+
     // DECIM 8 at full rate, with the slots of beam 2 withheld for a while
+    period = '{0, 0, 0, 0};
     free_delay_max = 300;
     gap_pct = 0;
     out_ready_pct = 100;
@@ -921,6 +946,8 @@ module tb_norm4;
     $display(
         "cycles beam 2 waited for a slot %0d, SK flags %0d, impulses %0d, back-to-back pairs %0d",
         n_withheld_stall, n_sk_flags, n_impulses, n_pairs_back_to_back);
+    $display("cycles a beam waited for a staging slot %0d", n_no_credit);
+    if (n_no_credit == n_withheld_stall) fail("no beam ran out of slots while they came back");
     $display("resynchronizations inside a group %0d, lane 0 restarted in an open batch %0d",
              n_resync_mid_group, n_lane0_again);
     if (n_lane0_again == 0) fail("lane 0 never restarted inside an open batch");
