@@ -251,9 +251,11 @@ module igz_norm_decim
 
   // A plan switch reaches every beam at once. A beam that has already sent
   // samples of its current batch finishes that batch under the new epoch with
-  // restart set, so the batch (epoch of lane 3, restart of any lane) is
-  // blanked. If DECIM changes, the next spectrum of each other beam drops its
-  // partial sum and restarts the statistics, as the taking beam does at once.
+  // restart set. Samples already sent keep their old epoch and are not marked
+  // again, so the batch is swept with the epoch of lane 3 and blanked through
+  // the restart of its later lanes. If DECIM changes, the next spectrum of
+  // each other beam drops its partial sum and restarts the statistics, as the
+  // taking beam does at once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
