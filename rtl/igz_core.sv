@@ -193,7 +193,6 @@ module igz_core
   logic                             sweep_start;
   logic                             write_done;
   logic                             rd_valid;
-  word_t                            rd_word;
   logic     [NENG-1:0][DELAY_W-1:0] rd_delay;
   side_t                            rd_side;
   logic                             win_valid;
@@ -221,7 +220,6 @@ module igz_core
       .i_sweep_start(sweep_start),
       .o_write_done (write_done),
       .i_rd_valid   (rd_valid),
-      .i_rd_word    (rd_word),
       .i_rd_delay   (rd_delay),
       .i_rd_side    (rd_side),
       .o_win_valid  (win_valid),
@@ -243,7 +241,6 @@ module igz_core
       .o_sweep_start (sweep_start),
       .i_write_done  (write_done),
       .o_rd_valid    (rd_valid),
-      .o_rd_word     (rd_word),
       .o_rd_delay    (rd_delay),
       .o_rd_side     (rd_side),
       .o_sweep_tags  (sweep_tags),

@@ -19,7 +19,6 @@ module igz_dbuf
     output logic                          o_write_done,
     // SWEEP READS
     input  logic                          i_rd_valid,
-    input  word_t                         i_rd_word,
     input  logic  [NENG-1:0][DELAY_W-1:0] i_rd_delay,
     input  side_t                         i_rd_side,
     output logic                          o_win_valid,
@@ -33,14 +32,17 @@ module igz_dbuf
   // ==========================================================================
   // GEOMETRY
   // ==========================================================================
-  localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOTS = STAGE_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned BEAM_BITS = $clog2(BEAMS);  // 0 at one beam
+  localparam int unsigned BIDX_W = (BEAMS > 1) ? BEAM_BITS : 1;
+  localparam int unsigned REGION_W = WORD_W - BEAM_BITS;  // word index in a beam's region
+  localparam int unsigned REGION_WORDS = WORDS / BEAMS;
   localparam int unsigned BANKS_PER_STAGE = (NENG < 4) ? NENG : 4;
   localparam int unsigned STAGE_RAMS = NENG / BANKS_PER_STAGE;
   localparam int unsigned CPS = BANKS_PER_STAGE * CHAN_PER_BANK;  // channels per staging RAM
   localparam int unsigned CPS_W = $clog2(CPS);
-  localparam int unsigned STAGE_DEPTH = SLOTS * CPS;
-  localparam int unsigned STAGE_ADDR_W = SLOT_W + CPS_W;
+  localparam int unsigned STAGE_DEPTH = BEAMS * SLOTS * CPS;
   localparam int unsigned WORD_BITS = SAMP_PER_WORD * Q_W;
   localparam int unsigned CHAN_PER_ROW = 4;
   localparam int unsigned ROW_BITS = CHAN_PER_ROW * WORD_BITS;
@@ -52,23 +54,55 @@ module igz_dbuf
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [WORD_BITS-1:0] chan_word_t;
+  typedef logic [BIDX_W-1:0] bidx_t;
+  typedef logic [REGION_W-1:0] region_word_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // Bank word of a region word, and the same over two: the beam sits above
+  // the region index
+  function automatic word_t bank_word(bidx_t beam, region_word_t word);
+    if (BEAMS > 1) begin
+      bank_word = word_t'((32'(beam) << REGION_W) | 32'(word));
+    end else begin
+      bank_word = word_t'(word);
+    end
+  endfunction
+
+  function automatic logic [WORD_W-2:0] bank_pair(bidx_t beam, logic [REGION_W-2:0] pair);
+    if (BEAMS > 1) begin
+      bank_pair = (WORD_W - 1)'((32'(beam) << (REGION_W - 1)) | 32'(pair));
+    end else begin
+      bank_pair = (WORD_W - 1)'(pair);
+    end
+  endfunction
 
   // ==========================================================================
   // STAGING INPUT
   // ==========================================================================
-  logic               take;
-  logic  [       1:0] lane;
-  logic               batch_end;
-  logic  [CHAN_W-1:0] chan_r;
-  logic  [SLOT_W-1:0] fill_slot_r;
-  logic  [SLOT_W-1:0] head_slot_r;
-  logic  [ SLOTS-1:0] staged_r;
-  tags_t              tags_r      [SLOTS];
-  logic               stall_r;
-  logic               live_r;
+  logic                            take;
+  logic  [        1:0]             lane;
+  logic                            batch_end;
+  bidx_t                           in_beam;
+  slot_t                           in_slot;
+  logic  [ CHAN_W-1:0]             chan_r;
+  slot_t                           fill_slot_r [BEAMS];
+  slot_t                           head_slot_r [BEAMS];
+  logic  [  BEAMS-1:0][SLOTS-1:0]  staged_r;
+  tags_t                           tags_r      [BEAMS][SLOTS];
+  logic                            stall_r;
+  logic                            live_r;
 
+  if (BEAMS > 1) begin : g_in_beam
+    assign in_beam = bidx_t'(i_samp.beam);
+  end else begin : g_in_one
+    assign in_beam = '0;
+  end
+
+  // Every beam has its own slots, so a full beam holds back only its own
+  // samples. Credits at norm keep this from happening in operation.
   assign lane = i_samp.t[1:0];
-  assign o_samp_ready = live_r && !staged_r[fill_slot_r];
+  assign in_slot = fill_slot_r[in_beam];
+  assign o_samp_ready = live_r && !staged_r[in_beam][in_slot];
   assign take = i_samp_valid && o_samp_ready;
   assign batch_end = take && i_samp.last && (lane == 2'd3);
 
@@ -91,18 +125,23 @@ module igz_dbuf
     end
   end
 
-  // Batch tags come from channel 0 of each lane
+  // Batch tags come from channel 0 of each lane. With several beams the
+  // epoch is taken from every lane, so the last lane's wins: a beam caught
+  // mid-batch by a plan switch carries the new epoch from that lane on, and
+  // the batch must be swept under the new plan.
   always_ff @(posedge i_clk) begin
     if (take && (chan_r == '0)) begin
-      tags_r[fill_slot_r].count[lane] <= i_samp.count;
-      tags_r[fill_slot_r].fill[lane]  <= i_samp.fill;
+      tags_r[in_beam][in_slot].count[lane] <= i_samp.count;
+      tags_r[in_beam][in_slot].fill[lane]  <= i_samp.fill;
+      if ((BEAMS > 1) || (lane == 2'd0)) begin
+        tags_r[in_beam][in_slot].epoch <= i_samp.epoch;
+      end
       if (lane == 2'd0) begin
-        tags_r[fill_slot_r].t       <= {i_samp.t[TIME_W-1:2], 2'b00};
-        tags_r[fill_slot_r].beam    <= i_samp.beam;
-        tags_r[fill_slot_r].epoch   <= i_samp.epoch;
-        tags_r[fill_slot_r].restart <= i_samp.restart;
+        tags_r[in_beam][in_slot].t       <= {i_samp.t[TIME_W-1:2], 2'b00};
+        tags_r[in_beam][in_slot].beam    <= beam_t'(in_beam);
+        tags_r[in_beam][in_slot].restart <= i_samp.restart;
       end else begin
-        tags_r[fill_slot_r].restart <= tags_r[fill_slot_r].restart | i_samp.restart;
+        tags_r[in_beam][in_slot].restart <= tags_r[in_beam][in_slot].restart | i_samp.restart;
       end
     end
   end
@@ -116,7 +155,6 @@ module igz_dbuf
   end
 
   assign o_stall = stall_r;
-  assign o_slot_free = '0;
 
   // ==========================================================================
   // STAGING RAMS
@@ -129,13 +167,16 @@ module igz_dbuf
   logic                        copy_p2_r;
   logic       [     CPS_W-1:0] copy_index_p2_r;
   logic                        write_done_r;
-  word_t                       wr_word_r;
+  bidx_t                       sweep_beam_r;  // beam of the batch in its sweep
+  region_word_t                sweep_word_r;  // region word written by the sweep
+  region_word_t                wr_word_r [BEAMS];  // next word of each region
   chan_word_t [STAGE_RAMS-1:0] stage_rdata;
   chan_word_t [STAGE_RAMS-1:0] stage_word_r;
 
   for (genvar g = 0; g < STAGE_RAMS; g++) begin : g_stage
     logic                          wr_en;
-    logic       [STAGE_ADDR_W-1:0] wr_addr;
+    logic       [$clog2(STAGE_DEPTH)-1:0] wr_addr;
+    logic       [$clog2(STAGE_DEPTH)-1:0] rd_addr;
     chan_word_t                    wr_mask;
 
     if (STAGE_RAMS > 1) begin : g_group
@@ -143,7 +184,13 @@ module igz_dbuf
     end else begin : g_single
       assign wr_en = take;
     end
-    assign wr_addr = {fill_slot_r, chan_r[CPS_W-1:0]};
+    if (BEAMS > 1) begin : g_beam_addr
+      assign wr_addr = {in_beam, in_slot, chan_r[CPS_W-1:0]};
+      assign rd_addr = {sweep_beam_r, head_slot_r[sweep_beam_r], copy_index_r};
+    end else begin : g_one_addr
+      assign wr_addr = {in_slot, chan_r[CPS_W-1:0]};
+      assign rd_addr = {head_slot_r[0], copy_index_r};
+    end
     assign wr_mask = chan_word_t'({Q_W{1'b1}}) << (Q_W * lane);
 
     igz_ram_2p #(
@@ -156,7 +203,7 @@ module igz_dbuf
         .i_wr_data({SAMP_PER_WORD{i_samp.q}}),
         .i_wr_mask(wr_mask),
         .i_rd_en  (copy_rd_r),
-        .i_rd_addr({head_slot_r, copy_index_r}),
+        .i_rd_addr(rd_addr),
         .o_rd_data(stage_rdata[g])
     );
 
@@ -172,17 +219,19 @@ module igz_dbuf
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_slot_r <= '0;
-      head_slot_r <= '0;
-      staged_r    <= '0;
+      for (int b = 0; b < BEAMS; b++) begin
+        fill_slot_r[b] <= '0;
+        head_slot_r[b] <= '0;
+      end
+      staged_r <= '0;
     end else begin
       if (batch_end) begin
-        staged_r[fill_slot_r] <= 1'b1;
-        fill_slot_r           <= fill_slot_r + 1'b1;
+        staged_r[in_beam][in_slot] <= 1'b1;
+        fill_slot_r[in_beam]       <= in_slot + 1'b1;
       end
       if (write_done_r) begin
-        staged_r[head_slot_r] <= 1'b0;
-        head_slot_r           <= head_slot_r + 1'b1;
+        staged_r[sweep_beam_r][head_slot_r[sweep_beam_r]] <= 1'b0;
+        head_slot_r[sweep_beam_r] <= head_slot_r[sweep_beam_r] + 1'b1;
       end
     end
   end
@@ -195,7 +244,9 @@ module igz_dbuf
       copy_p1_r    <= 1'b0;
       copy_p2_r    <= 1'b0;
       write_done_r <= 1'b0;
-      wr_word_r    <= '0;
+      for (int b = 0; b < BEAMS; b++) begin
+        wr_word_r[b] <= '0;
+      end
     end else begin
       if (i_sweep_start) begin
         copy_busy_r  <= 1'b1;
@@ -209,8 +260,8 @@ module igz_dbuf
       copy_p2_r    <= copy_p1_r;
       write_done_r <= copy_p1_r && (copy_index_p1_r == CPS_W'(CPS - 1));
       if (write_done_r) begin
-        copy_busy_r <= 1'b0;
-        wr_word_r   <= wr_word_r + 1'b1;
+        copy_busy_r             <= 1'b0;
+        wr_word_r[sweep_beam_r] <= sweep_word_r + 1'b1;
       end
     end
   end
@@ -220,9 +271,117 @@ module igz_dbuf
     copy_index_p2_r <= copy_index_p1_r;
   end
 
-  assign o_staged = staged_r[head_slot_r] && !copy_busy_r;
-  assign o_stage_tags = tags_r[head_slot_r];
   assign o_write_done = write_done_r;
+
+  // ==========================================================================
+  // SWEEP CHOICE
+  // ==========================================================================
+  if (BEAMS > 1) begin : g_choice
+    logic  [BEAMS-1:0] ready_beam;  // head batch staged
+    logic  [BEAMS-1:0] head_epoch;
+    logic  [BEAMS-1:0] due;
+    logic              front_waiting;
+    bidx_t             rr_pick;
+    logic              pick_valid_r;
+    bidx_t             pick_r;
+    bidx_t             last_beam_r;
+    logic              front_epoch_r;  // epoch being swept
+    logic  [BEAMS-1:0] slot_free_r;
+
+    // Old-epoch batches first. Every batch staged after a plan switch
+    // carries the new epoch, and all old-epoch batches are staged before the
+    // first new one, so a head batch of the front epoch is always older.
+    always_comb begin
+      for (int b = 0; b < BEAMS; b++) begin
+        ready_beam[b] = staged_r[b][head_slot_r[b]];
+        head_epoch[b] = tags_r[b][head_slot_r[b]].epoch;
+      end
+      front_waiting = |(ready_beam & ~(head_epoch ^ {BEAMS{front_epoch_r}}));
+      due = ready_beam & (front_waiting ? ~(head_epoch ^ {BEAMS{front_epoch_r}}) : '1);
+    end
+
+    // Round robin from the beam after the last one swept
+    always_comb begin
+      rr_pick = last_beam_r;
+      for (int step = BEAMS; step >= 1; step--) begin
+        if (due[bidx_t'(32'(last_beam_r) + 32'(step))]) begin
+          rr_pick = bidx_t'(32'(last_beam_r) + 32'(step));
+        end
+      end
+    end
+
+    // The choice is held from the cycle it is shown until its sweep starts,
+    // so the sequencer's tags and the copied slot are of the same batch. It
+    // is made only between copies, once the swept slot has been freed.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pick_valid_r  <= 1'b0;
+        pick_r        <= '0;
+        last_beam_r   <= bidx_t'(BEAMS - 1);
+        front_epoch_r <= 1'b0;
+        sweep_beam_r  <= '0;
+      end else begin
+        if (batch_end && (staged_r == '0)) begin
+          front_epoch_r <= tags_r[in_beam][in_slot].epoch;
+        end
+        if (i_sweep_start) begin
+          pick_valid_r  <= 1'b0;
+          last_beam_r   <= pick_r;
+          sweep_beam_r  <= pick_r;
+          front_epoch_r <= o_stage_tags.epoch;
+        end else if (!pick_valid_r && !copy_busy_r && (due != '0)) begin
+          pick_valid_r <= 1'b1;
+          pick_r       <= rr_pick;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_sweep_start) begin
+        sweep_word_r <= wr_word_r[pick_r];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        slot_free_r <= '0;
+      end else begin
+        for (int b = 0; b < BEAMS; b++) begin
+          slot_free_r[b] <= copy_p1_r && (copy_index_p1_r == CPS_W'(CPS - 1)) && (sweep_beam_r == bidx_t'(b));
+        end
+      end
+    end
+
+    assign o_staged     = pick_valid_r;
+    assign o_stage_tags = tags_r[pick_r][head_slot_r[pick_r]];
+    assign o_slot_free  = slot_free_r;
+
+`ifndef SYNTHESIS
+`ifndef FORMAL
+    a_pick_staged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> ready_beam[pick_r] && !copy_busy_r);
+
+    a_pick_beam :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> (o_stage_tags.beam == beam_t'(pick_r)));
+
+    // Every slot freed is announced once
+    a_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|slot_free_r) == write_done_r);
+`endif
+`endif
+  end else begin : g_one_choice
+    assign sweep_beam_r = '0;
+
+    always_ff @(posedge i_clk) begin
+      if (i_sweep_start) begin
+        sweep_word_r <= wr_word_r[0];
+      end
+    end
+
+    assign o_staged     = staged_r[0][head_slot_r[0]] && !copy_busy_r;
+    assign o_stage_tags = tags_r[0][head_slot_r[0]];
+    assign o_slot_free  = '0;
+  end
 
   // ==========================================================================
   // READ REQUESTS
@@ -234,17 +393,18 @@ module igz_dbuf
   logic                  rd_valid_r;
   side_t                 rd_side_r;
 
+  // A region holds DEPTH / BEAMS samples, so the window start wraps in it
   for (genvar e = 0; e < NENG; e++) begin : g_req
-    logic  [DELAY_W-1:0] start;
-    word_t               first_word;
-    logic  [ WORD_W-2:0] even_pair;  // word index over two
-    logic  [ WORD_W-2:0] odd_pair;
-    logic                aligned;
+    logic         [REGION_W+1:0] start;
+    region_word_t                first_word;
+    logic         [REGION_W-2:0] even_pair;  // word index over two
+    logic         [REGION_W-2:0] odd_pair;
+    logic                        aligned;
 
-    assign start = {i_rd_word, 2'b00} - i_rd_delay[e];
-    assign first_word = start[DELAY_W-1:2];
-    assign even_pair = first_word[WORD_W-1:1] + (WORD_W - 1)'(first_word[0]);
-    assign odd_pair = first_word[WORD_W-1:1];
+    assign start = {sweep_word_r, 2'b00} - i_rd_delay[e][REGION_W+1:0];
+    assign first_word = start[REGION_W+1:2];
+    assign even_pair = first_word[REGION_W-1:1] + (REGION_W - 1)'(first_word[0]);
+    assign odd_pair = first_word[REGION_W-1:1];
     assign aligned = (start[1:0] == 2'd0);
 
     // An aligned window needs only its first word, so the other RAM stays off
@@ -258,8 +418,8 @@ module igz_dbuf
     end
 
     always_ff @(posedge i_clk) begin
-      rd_row_r[e][EVEN] <= {even_pair, i_rd_side.round[ROUND_W-1:2]};
-      rd_row_r[e][ODD]  <= {odd_pair, i_rd_side.round[ROUND_W-1:2]};
+      rd_row_r[e][EVEN] <= {bank_pair(sweep_beam_r, even_pair), i_rd_side.round[ROUND_W-1:2]};
+      rd_row_r[e][ODD]  <= {bank_pair(sweep_beam_r, odd_pair), i_rd_side.round[ROUND_W-1:2]};
       rd_offset_r[e]    <= start[1:0];
       rd_low_odd_r[e]   <= first_word[0];
     end
@@ -280,14 +440,14 @@ module igz_dbuf
   // ==========================================================================
   // BANKS
   // ==========================================================================
-  logic [    NENG-1:0][1:0][ROW_BITS-1:0] bank_rdata;
-  logic [    NENG-1:0][1:0]               bank_wr;
-  logic                                   wr_odd;
-  row_t                                   wr_row;
-  logic [ROW_BITS-1:0]                    wr_mask;
+  logic  [    NENG-1:0][1:0][ROW_BITS-1:0] bank_rdata;
+  logic  [    NENG-1:0][1:0]               bank_wr;
+  word_t                                   wr_word;
+  row_t                                    wr_row;
+  logic  [ROW_BITS-1:0]                    wr_mask;
 
-  assign wr_odd  = wr_word_r[0];
-  assign wr_row  = {wr_word_r[WORD_W-1:1], copy_index_p2_r[3:2]};
+  assign wr_word = bank_word(sweep_beam_r, sweep_word_r);
+  assign wr_row  = {wr_word[WORD_W-1:1], copy_index_p2_r[3:2]};
   assign wr_mask = ROW_BITS'({WORD_BITS{1'b1}}) << (WORD_BITS * copy_index_p2_r[1:0]);
 
   for (genvar e = 0; e < NENG; e++) begin : g_bank
@@ -305,7 +465,7 @@ module igz_dbuf
       logic en;
       row_t addr;
 
-      assign bank_wr[e][side] = copy_p2_r && bank_hit && (wr_odd == side[0]);
+      assign bank_wr[e][side] = copy_p2_r && bank_hit && (wr_word[0] == side[0]);
       assign en = bank_wr[e][side] || rd_en_r[e][side];
       assign addr = bank_wr[e][side] ? wr_row : rd_row_r[e][side];
 
@@ -400,20 +560,22 @@ module igz_dbuf
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  // Distance of every enabled read behind the last word written. The next
-  // word to be written sits at distance WORDS - 1, so a live read is at most
-  // WORDS - 2 behind.
-  word_t last_word;
-  logic  written_r;
-  logic  read_live_ok;
+  // Distance of every enabled read behind the last word written in the swept
+  // beam's region. The next word to be written there sits at distance
+  // REGION_WORDS - 1, so a live read is at most REGION_WORDS - 2 behind. The
+  // read must also lie in that region and be in a region written since reset.
+  region_word_t             last_word;
+  logic         [BEAMS-1:0] written_r;
+  logic                     read_live_ok;
+  logic                     write_own_ok;
 
-  assign last_word = wr_word_r - 1'b1;
+  assign last_word = wr_word_r[sweep_beam_r] - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      written_r <= 1'b0;
+      written_r <= '0;
     end else if (write_done_r) begin
-      written_r <= 1'b1;
+      written_r[sweep_beam_r] <= 1'b1;
     end
   end
 
@@ -421,11 +583,16 @@ module igz_dbuf
     read_live_ok = 1'b1;
     for (int e = 0; e < NENG; e++) begin
       for (int side = 0; side < 2; side++) begin
+        word_t read_word;
+        read_word = {rd_row_r[e][side][ROW_W-1:2], side[0]};
         if (rd_en_r[e][side]) begin
-          if (word_t'(last_word - {rd_row_r[e][side][ROW_W-1:2], side[0]}) > word_t'(WORDS - 2)) begin
+          if (read_word != bank_word(sweep_beam_r, region_word_t'(read_word))) begin
             read_live_ok = 1'b0;
           end
-          if (copy_busy_r || !written_r) begin
+          if (region_word_t'(last_word - region_word_t'(read_word)) > region_word_t'(REGION_WORDS - 2)) begin
+            read_live_ok = 1'b0;
+          end
+          if (copy_busy_r || !written_r[sweep_beam_r]) begin
             read_live_ok = 1'b0;
           end
         end
@@ -433,28 +600,61 @@ module igz_dbuf
     end
   end
 
-  // One-expression form, also taken by the formal proof
+  // A write goes to the swept beam's region at its write pointer
+  always_comb begin
+    write_own_ok = 1'b1;
+    for (int e = 0; e < NENG; e++) begin
+      for (int side = 0; side < 2; side++) begin
+        if (bank_wr[e][side]) begin
+          if ({wr_row[ROW_W-1:2], side[0]} != bank_word(sweep_beam_r, wr_word_r[sweep_beam_r])) begin
+            write_own_ok = 1'b0;
+          end
+          if (!copy_busy_r) begin
+            write_own_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // One-expression forms, also taken by the formal proofs
   a_read_live_fv :
   assert property (@(posedge i_clk) !i_rst_n || read_live_ok);
+
+  a_write_own_fv :
+  assert property (@(posedge i_clk) !i_rst_n || write_own_ok);
 
 `ifndef FORMAL
   for (genvar e = 0; e < NENG; e++) begin : g_assert_bank
     for (genvar side = 0; side < 2; side++) begin : g_side
+      word_t read_word;
+
+      assign read_word = {rd_row_r[e][side][ROW_W-1:2], 1'(side)};
+
       a_read_live :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           rd_en_r[e][side] |->
-          written_r && !copy_busy_r &&
-          (word_t'(last_word - {rd_row_r[e][side][ROW_W-1:2], 1'(side)}) <= word_t'(WORDS - 2)))
+          written_r[sweep_beam_r] && !copy_busy_r &&
+          (region_word_t'(last_word - region_word_t'(read_word)) <= region_word_t'(REGION_WORDS - 2)))
       else $error("igz_dbuf: engine %0d reads a word outside the live window", e);
+
+      a_read_own_region :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          rd_en_r[e][side] |-> (read_word == bank_word(sweep_beam_r, region_word_t'(read_word))))
+      else $error("igz_dbuf: engine %0d reads word %0d outside region %0d", e, read_word, sweep_beam_r);
 
       a_no_read_in_write :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_wr[e][side] && rd_en_r[e][side]));
     end
   end
 
-  a_rd_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> (i_rd_word == last_word))
-  else $error("igz_dbuf: read word %0d, last written %0d", i_rd_word, last_word);
+  // Accepted plans keep every delay inside a region
+  for (genvar e = 0; e < NENG; e++) begin : g_assert_delay
+    a_delay_in_region :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_valid |-> (32'(i_rd_delay[e]) + DELAY_MARGIN <= DEPTH / BEAMS))
+    else $error("igz_dbuf: engine %0d delay %0d beyond the region", e, i_rd_delay[e]);
+  end
 
   a_rd_outside_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !copy_busy_r && !i_sweep_start);
@@ -463,7 +663,7 @@ module igz_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       i_rd_valid
   ) && (i_rd_valid -> !$isunknown(
-      {i_rd_word, i_rd_delay, i_rd_side}
+      {i_rd_delay, i_rd_side}
   )));
 
   a_sweep_start_staged :
@@ -482,19 +682,33 @@ module igz_dbuf
   a_samp_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (i_samp.first == (chan_r == '0)));
 
-  logic [1:0] expect_lane_r;
+  // A beam's samples come in lane order, and a sample's channels are not
+  // split by another beam's
+  logic  [1:0] expect_lane_r[BEAMS];
+  bidx_t       samp_beam_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      expect_lane_r <= '0;
+      for (int b = 0; b < BEAMS; b++) begin
+        expect_lane_r[b] <= '0;
+      end
     end else if (take && i_samp.last) begin
-      expect_lane_r <= expect_lane_r + 1'b1;
+      expect_lane_r[in_beam] <= expect_lane_r[in_beam] + 1'b1;
+    end
+    if (take && (chan_r == '0)) begin
+      samp_beam_r <= in_beam;
     end
   end
 
   a_samp_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (lane == expect_lane_r))
-  else $error("igz_dbuf: lane %0d where lane %0d was due", lane, expect_lane_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (lane == expect_lane_r[in_beam]))
+  else $error("igz_dbuf: beam %0d lane %0d where lane %0d was due", in_beam, lane, expect_lane_r[in_beam]);
+
+  a_samp_beam :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && (chan_r != '0) |-> (in_beam == samp_beam_r));
+
+  a_samp_beam_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_samp_valid |-> (32'(i_samp.beam) < BEAMS));
 
   a_samp_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,9 +3,7 @@ module igz_dly
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN = FULL_NCHAN,
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned BEAMS = 1,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NDM_MAX = FULL_NDM,
     localparam int unsigned NENG = NCHAN / CHAN_PER_BANK
 ) (
@@ -18,7 +16,6 @@ module igz_dly
     input  logic                          i_write_done,
     // SWEEP READS
     output logic                          o_rd_valid,
-    output word_t                         o_rd_word,
     output logic  [NENG-1:0][DELAY_W-1:0] o_rd_delay,
     output side_t                         o_rd_side,
     output tags_t                         o_sweep_tags,
@@ -56,7 +53,6 @@ module igz_dly
   logic               down_r;  // sweep runs from NDM - 1 down to 0
   dm_t                dm_r;
   round_t             round_r;
-  word_t              word_r;
   tags_t              sweep_tags_r;
   logic               sweep_start_r;
   logic               coef_rd_en_r;
@@ -85,7 +81,6 @@ module igz_dly
       down_r         <= 1'b0;
       dm_r           <= '0;
       round_r        <= '0;
-      word_r         <= '1;
       sweep_start_r  <= 1'b0;
       coef_rd_en_r   <= 1'b0;
       coef_rd_addr_r <= '0;
@@ -106,7 +101,6 @@ module igz_dly
           end else if (i_staged && i_snr_ready) begin
             state_r       <= ST_WRITE;
             sweep_start_r <= 1'b1;
-            word_r        <= word_r + 1'b1;
             round_r       <= '0;
           end
         end
@@ -144,7 +138,10 @@ module igz_dly
           if (round_r == round_t'(ROUNDS - 1)) begin
             if (last_dm) begin
               state_r <= ST_IDLE;
-              down_r  <= !down_r;
+              down_r  <= (BEAMS == 1) && !down_r;
+              if (BEAMS > 1) begin
+                dm_r <= '0;
+              end
             end else begin
               dm_r <= down_r ? dm_r - 1'b1 : dm_r + 1'b1;
             end
@@ -194,6 +191,10 @@ module igz_dly
   // ==========================================================================
   // ACCUMULATOR AND COEF FILES
   // ==========================================================================
+  // One beam sweeps in serpentine order and never reloads the accumulators.
+  // With several beams every sweep runs up, and a base file of COEF * DM0,
+  // formed by the plan load, is copied into the accumulators at the sweep
+  // start, in the write phase.
   logic   mult_mode;
   logic   read_mode;
   round_t file_round;
@@ -209,6 +210,7 @@ module igz_dly
   for (genvar e = 0; e < NENG; e++) begin : g_lane
     coef_t               coef_file_r[ROUNDS];
     acc_t                acc_file_r [ROUNDS];
+    acc_t                base_file_r[ROUNDS];
     acc_t                acc_cur;
     coef_t               coef_cur;
     acc_t                operand_a;
@@ -243,11 +245,28 @@ module igz_dly
       if (mult_mode || (read_mode && !last_dm)) begin
         acc_file_r[file_round] <= acc_nxt;
       end
+      if ((BEAMS > 1) && sweep_start_r) begin
+        acc_file_r <= base_file_r;
+      end
       if (coef_p2_r && (coef_addr_p2_r[CHAN_W-1:ROUND_W] == (CHAN_W - ROUND_W)'(e))) begin
         coef_file_r[coef_addr_p2_r[ROUND_W-1:0]] <= i_coef_rd_data;
       end
       if (read_mode) begin
         rd_delay_r[e] <= rounded;
+      end
+    end
+
+    if (BEAMS > 1) begin : g_base
+      always_ff @(posedge i_clk) begin
+        if (mult_mode && (mult_bit_r == '0)) begin
+          base_file_r[mult_round_r] <= acc_nxt;
+        end
+      end
+    end else begin : g_no_base
+      always_comb begin
+        for (int r = 0; r < ROUNDS; r++) begin
+          base_file_r[r] = '0;
+        end
       end
     end
 
@@ -279,7 +298,6 @@ module igz_dly
   end
 
   assign o_rd_valid = rd_valid_r;
-  assign o_rd_word = word_r;
   assign o_rd_delay = rd_delay_r;
   assign o_rd_side = rd_side_r;
   assign o_busy = (state_r != ST_IDLE) || rd_valid_r;
@@ -299,7 +317,8 @@ module igz_dly
 
     a_delay_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_mode |-> (32'(acc_use[e][ACC_W-1:COEF_FRAC]) + 32'(acc_use[e][COEF_FRAC-1]) + DELAY_MARGIN <= DEPTH))
+        read_mode |->
+        (32'(acc_use[e][ACC_W-1:COEF_FRAC]) + 32'(acc_use[e][COEF_FRAC-1]) + DELAY_MARGIN <= DEPTH / BEAMS))
     else $error("igz_dly: lane %0d delay beyond the buffer", e);
   end
 
@@ -317,7 +336,7 @@ module igz_dly
   a_plan_ndm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_LOAD_COEF) |->
-      (32'(dm_last_r) + 1 <= NDM_MAX) && (dm_last_r[3:0] == 4'hF))
+      (32'(dm_last_r) + 1 <= NDM_MAX / BEAMS) && (dm_last_r[3:0] == 4'hF))
   else $error("igz_dly: plan NDM %0d outside the build", 32'(dm_last_r) + 1);
 
   a_plan_stable :

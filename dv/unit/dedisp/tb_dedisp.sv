@@ -50,7 +50,6 @@ module tb_dedisp;
   logic                             sweep_start;
   logic                             write_done;
   logic                             rd_valid;
-  word_t                            rd_word;
   logic     [NENG-1:0][DELAY_W-1:0] rd_delay;
   side_t                            rd_side;
   logic                             win_valid;
@@ -81,7 +80,6 @@ module tb_dedisp;
       .i_sweep_start(sweep_start),
       .o_write_done (write_done),
       .i_rd_valid   (rd_valid),
-      .i_rd_word    (rd_word),
       .i_rd_delay   (rd_delay),
       .i_rd_side    (rd_side),
       .o_win_valid  (win_valid),
@@ -101,7 +99,6 @@ module tb_dedisp;
       .o_sweep_start (sweep_start),
       .i_write_done  (write_done),
       .o_rd_valid    (rd_valid),
-      .o_rd_word     (rd_word),
       .o_rd_delay    (rd_delay),
       .o_rd_side     (rd_side),
       .o_sweep_tags  (sweep_tags),
@@ -496,7 +493,6 @@ module tb_dedisp;
   logic                                     f_sweep_start;
   logic                                     f_write_done;
   logic                                     f_rd_valid;
-  word_t                                    f_rd_word;
   logic        [FULL_NENG-1:0][DELAY_W-1:0] f_rd_delay;
   side_t                                    f_rd_side;
   logic                                     f_win_valid;
@@ -529,7 +525,6 @@ module tb_dedisp;
       .i_sweep_start(f_sweep_start),
       .o_write_done (f_write_done),
       .i_rd_valid   (f_rd_valid),
-      .i_rd_word    (f_rd_word),
       .i_rd_delay   (f_rd_delay),
       .i_rd_side    (f_rd_side),
       .o_win_valid  (f_win_valid),
@@ -549,7 +544,6 @@ module tb_dedisp;
       .o_sweep_start (f_sweep_start),
       .i_write_done  (f_write_done),
       .o_rd_valid    (f_rd_valid),
-      .o_rd_word     (f_rd_word),
       .o_rd_delay    (f_rd_delay),
       .o_rd_side     (f_rd_side),
       .o_sweep_tags  (f_sweep_tags),
