@@ -2,6 +2,7 @@ module fv_dbuf
   import igz_pkg::*;
 #(
     parameter  int unsigned NCHAN = TEST_NCHAN,
+    parameter  int unsigned BEAMS = 1,
     localparam int unsigned NENG  = NCHAN / CHAN_PER_BANK
 ) (
     input logic                          i_clk,
@@ -15,7 +16,7 @@ module fv_dbuf
     input side_t                         i_rd_side
 );
 
-  localparam int unsigned LARGEST_DELAY = DEPTH - DELAY_MARGIN;
+  localparam int unsigned LARGEST_DELAY = DEPTH / BEAMS - DELAY_MARGIN;
 
   typedef enum logic [1:0] {
     SW_IDLE,
@@ -33,8 +34,8 @@ module fv_dbuf
   logic   [NENG-1:0][15:0] win;
   side_t                   win_side;
   logic                    stall;
+  logic   [   BEAMS-1:0]   slot_free;
   sweep_e                  sweep_r;
-  word_t                   word_r;
   logic                    started_r = 1'b0;
 
   // SWEEP PROTOCOL
@@ -45,13 +46,11 @@ module fv_dbuf
     started_r <= 1'b1;
     if (!i_rst_n) begin
       sweep_r <= SW_IDLE;
-      word_r  <= '1;
     end else begin
       unique case (sweep_r)
         SW_IDLE: begin
           if (sweep_start) begin
             sweep_r <= SW_WRITE;
-            word_r  <= word_r + 1'b1;
           end
         end
         SW_WRITE: begin
@@ -65,7 +64,8 @@ module fv_dbuf
   end
 
   igz_dbuf #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .BEAMS(BEAMS)
   ) u_dbuf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -77,13 +77,13 @@ module fv_dbuf
       .i_sweep_start(sweep_start),
       .o_write_done (write_done),
       .i_rd_valid   (rd_valid),
-      .i_rd_word    (word_r),
       .i_rd_delay   (i_rd_delay),
       .i_rd_side    (i_rd_side),
       .o_win_valid  (win_valid),
       .o_win        (win),
       .o_win_side   (win_side),
-      .o_stall      (stall)
+      .o_stall      (stall),
+      .o_slot_free  (slot_free)
   );
 
   // ASSUMPTIONS

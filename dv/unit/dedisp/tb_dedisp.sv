@@ -125,6 +125,17 @@ module tb_dedisp;
   );
 
   // ==========================================================================
+  // FOUR-BEAM BUILD, RUN ALONGSIDE
+  // ==========================================================================
+  bit four_done;
+  int four_errors;
+
+  tb_dedisp4 u_four (
+      .o_done  (four_done),
+      .o_errors(four_errors)
+  );
+
+  // ==========================================================================
   // PLANS AND COEF PORT MODEL
   // ==========================================================================
   int unsigned plan_ndm                                                    [MAX_PLANS];
@@ -883,6 +894,8 @@ module tb_dedisp;
     if (deep_sweeps_up < 3 || deep_sweeps_down < 3)
       fail("tb_dedisp: too few whole sweeps at the deepest delay");
     if (sweeps_down < 3 || sweeps_up < 3) fail("tb_dedisp: too few sweeps each way");
+    wait (four_done);
+    errors += four_errors;
     if (errors != 0) $fatal(1, "tb_dedisp: %0d errors", errors);
     $display("PASS");
     $finish;
