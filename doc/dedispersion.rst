@@ -119,7 +119,8 @@ after reset until a plan has been loaded, so the first sweep after reset
 always runs up.
 
 The reference model must follow this order, because the order of hits
-within a batch decides which cluster a hit joins.
+within a batch decides which cluster a hit joins. With four beams every
+sweep runs up instead (see `Four beams`_).
 
 Accumulator rule. Each accumulator holds ``COEF[c] * (DM0 + d)`` for the
 trial in use. After each use it steps to the next trial of the same sweep
@@ -131,7 +132,9 @@ An assertion checks ``acc == COEF * (DM0 + d)`` at every use.
 Sweep sequence
 --------------
 
-A sweep of the oldest staged batch starts when all of the following hold:
+A sweep of the batch that ``igz_dbuf`` offers (the oldest staged batch,
+or with four beams the one chosen as in `Four beams`_) starts when all of
+the following hold:
 
 * a batch is staged and not yet swept,
 * the previous sweep has issued its last read,
@@ -210,7 +213,9 @@ word ``w`` of channel ``c`` is at row ``{w[8:1], c[3:2]}``, bits
 
 Write phase. Batch ``m`` is written to word ``m mod 512`` of every
 channel. The write pointer is a 9-bit word index that starts at 0 after
-reset and wraps.
+reset and wraps. ``igz_dbuf`` latches it as the sweep's word ``n`` at
+``i_sweep_start`` and uses it for the write phase and every read of the
+sweep.
 
 Reads. For batch ``m`` the sweep uses ``n = m mod 512``. For engine ``e``
 with delay ``D`` the window starts at
@@ -259,7 +264,7 @@ in reset, in the first cycle after it and while all four slots are staged.
 Plan load
 ---------
 
-When the oldest staged batch carries an ``epoch`` different from the one
+When the offered batch carries an ``epoch`` different from the one
 ``igz_dly`` last loaded, or no plan has been loaded since reset, the plan
 is loaded before that batch is swept. ``igz_dly`` copies ``NDM`` and
 ``DM0`` from ``i_plan``, reads ``COEF[0 .. NCHAN-1]`` through the register
@@ -301,6 +306,55 @@ Events
      - high in the cycle after each cycle in which a sample was offered
        while staging was full
 
+Four beams
+----------
+
+With ``BEAMS = 4`` the four beams share the engines. Each beam has four
+staging slots and a region of every delay line of its own, and a sweep
+covers one batch of one beam. Its ``tags.beam`` travels with the beats.
+
+Staging. The staging RAMs hold ``4 * BEAMS`` slots, at address
+``{beam, slot, channel}``. Samples of different beams interleave sample by
+sample, and the channels of one sample arrive together with one ``beam``.
+When the write phase of a sweep ends, ``o_slot_free[b]`` pulses for one
+cycle for the beam ``b`` swept. This is the credit that ``igz_norm``
+counts, so a beam's samples reach staging only when the beam has a free
+slot and ``o_samp_ready`` stays high in operation. If a beam's slots were
+all staged, ready would fall only for that beam's samples.
+
+Epoch. A batch takes its ``epoch`` from each lane in turn, so the last
+lane's is kept. A beam caught in mid-batch by a plan switch has the old
+epoch in its first lanes and the new one after, and that batch must be
+swept under the new plan.
+
+Regions. Each beam owns 512 samples (128 words) of every channel. The
+bank word address is ``{beam, w}`` with ``w`` a 7-bit word index, and each
+beam has its own 7-bit write pointer, which starts at 0 after reset and
+wraps in the region. Windows are formed as for one beam with
+``s = (4n - D) mod 512`` and ``w1 = w0 + 1 mod 128``. Validation refuses a
+plan whose largest delay plus 8 exceeds 512, so with ``D <= 504`` a sweep
+of batch ``n`` reads only words ``n - 126 .. n`` of its own region and
+never word ``n + 1``, the next one written.
+
+Choice. Among the beams whose oldest batch is staged, ``igz_dbuf`` offers
+the next beam after the one swept last. Batches of the epoch being swept
+go first, and a batch of the other epoch is offered only when no beam has
+one of the current epoch staged. Every batch completed after a plan
+switch carries the new epoch and all old-epoch batches are staged by
+then, so the sweeps see the plan change once. The choice is registered,
+made only between write phases, and held from the cycle ``o_staged``
+rises until ``i_sweep_start``, so the sequencer's tags and the copied
+slot always belong to the same batch. A beam with a staged batch waits at
+most three sweeps of its epoch.
+
+Sweep order. Every sweep runs up, so the DM order of a beam's hits does
+not depend on the other beams. ``igz_dly`` keeps a base file of
+``COEF * DM0`` per channel, written by the last step of the shift-and-add
+in the plan load, and copies it into the accumulators in the first cycle
+of every write phase. Nothing multiplies, and the plan load takes the
+cycles of one beam. A sweep takes ``CPS + 4 + 16 NDM`` cycles as before,
+4,164 at the full four-beam build with ``NDM = 256``.
+
 Verification
 ------------
 
@@ -314,6 +368,22 @@ sweeps, and the stall event cycle by cycle. A second instance at the full
 build is fed at one spectrum per 6,144 cycles with ``NDM = 1024`` and
 delays of at most 12 samples. It measures occupancy, and its output is
 checked the same way, which covers the four staging RAMs and 16 banks.
+
+A third instance at the test4 build (32 channels, 128 DM contexts, four
+beams) runs alongside. Its source interleaves the beams sample by sample in
+random order and keeps to norm's credit rule, counting ``o_slot_free``.
+The bench checks every beat bit-exactly against its own copy of each
+beam's input, with every sweep upward, and checks the choice of every
+sweep against a model of the round-robin and epoch rules. It also checks
+independently that no batch of a newer plan is swept while an older one
+is staged, that a beam waits at most three sweeps, and that
+``o_slot_free`` pulses for the swept beam with ``o_write_done`` and only
+then. Its sequence is: interleaved beams with random gaps, a plan switch
+with batches of both epochs staged in every beam and beams caught in
+mid-batch, all sixteen slots staged and then swept back to back, beams
+that stop and restart, a reset in a sweep, and ``NDM`` of 16 and 32 with a
+largest delay of exactly 504 over more than 128 batches per beam, with a
+pulse in beam 1 whose track crosses word 0 of its region.
 
 .. list-table::
    :header-rows: 1
@@ -340,7 +410,7 @@ checked the same way, which covers the four staging RAMs and 16 banks.
    * - random start
      - RAM models start random, and the simulator's random start state is used
 
-.. list-table:: Results, seed 1
+.. list-table:: Results of ``make test TEST=dedisp``, seed 1
    :header-rows: 1
 
    * - quantity
@@ -355,13 +425,31 @@ checked the same way, which covers the four staging RAMs and 16 banks.
      - 16,452
    * - full build occupancy
      - 66.94% (target at most 70%)
+   * - test4 samples checked bit-exactly
+     - 24,336 (22,128 more reach back before reset and are undefined)
+   * - test4 sweeps, each with one slot freed
+     - 169, 172, 169 and 169 for beams 0 to 3
+   * - test4 choices checked against the model
+     - 680, with 301 pairs of an old-epoch batch swept while a newer one waited
+   * - test4 longest wait of a staged beam
+     - 3 sweeps
+   * - test4 batches caught in mid-batch by a switch
+     - 2
+   * - test4 back-to-back gaps checked
+     - 6
+   * - test4 whole sweeps checked at the deepest delay
+     - 80
 
 The pointer rule is proved by SymbiYosys on ``igz_dbuf`` at the test build
-(``dv/formal/dbuf``). The harness models the sweep protocol of ``igz_dly``
-as assumptions (one sweep at a time, reads only after the write phase, a
-read word equal to the last batch written, every delay at most 2,040),
-and the RAMs are replaced by port models with free read data. Each
-assumption is also asserted in simulation on the side that must keep it.
-The proof uses PDR and is unbounded, so it covers the word wrap. It takes
-about four minutes. Removing the single-RAM rule for aligned windows gives
-a counterexample within seconds.
+(``dv/formal/dbuf``, job ``dbuf``) and at the test4 build (job ``dbuf4``).
+The harness models the sweep protocol of ``igz_dly`` as assumptions (one
+sweep at a time, reads only after the write phase, every delay at most
+2,040, or 504 with four beams), and the RAMs are replaced by port models
+with free read data. Each assumption is also asserted in simulation on
+the side that must keep it. Two properties are proved: every enabled read
+lies in the swept beam's region, at most ``WORDS / BEAMS - 2`` words behind
+the last word written there, and every write goes to the swept beam's
+region at its write pointer. Both are also asserted in simulation. The
+proofs use PDR and are unbounded, so they cover the word wrap. Removing
+the single-RAM rule for aligned windows, or addressing a read with another
+beam's region, gives a counterexample in the four-beam job.
