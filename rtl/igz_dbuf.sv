@@ -43,6 +43,7 @@ module igz_dbuf
   localparam int unsigned CPS = BANKS_PER_STAGE * CHAN_PER_BANK;  // channels per staging RAM
   localparam int unsigned CPS_W = $clog2(CPS);
   localparam int unsigned STAGE_DEPTH = BEAMS * SLOTS * CPS;
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned WORD_BITS = SAMP_PER_WORD * Q_W;
   localparam int unsigned CHAN_PER_ROW = 4;
   localparam int unsigned ROW_BITS = CHAN_PER_ROW * WORD_BITS;
@@ -91,18 +92,37 @@ module igz_dbuf
   tags_t                           tags_r      [BEAMS][SLOTS];
   logic                            stall_r;
   logic                            live_r;
+  bidx_t                           sweep_beam_r;  // beam of the batch in its sweep
+  region_word_t                    sweep_word_r;  // word n of the sweep in its region
+  region_word_t                    wr_word_r   [BEAMS];  // next word of each region
+
+  // Entries of the sample's beam and of the swept beam. With one beam they
+  // are indexed by a constant, so no read can pass the end of an array.
+  logic         in_staged;  // slot being filled is still staged
+  logic         in_restart;  // restart of the slot being filled so far
+  slot_t        sweep_head;  // slot of the batch in its sweep
+  region_word_t sweep_next;  // next word of the swept beam's region
 
   if (BEAMS > 1) begin : g_in_beam
-    assign in_beam = bidx_t'(i_samp.beam);
+    assign in_beam    = bidx_t'(i_samp.beam);
+    assign in_slot    = fill_slot_r[in_beam];
+    assign in_staged  = staged_r[in_beam][in_slot];
+    assign in_restart = tags_r[in_beam][in_slot].restart;
+    assign sweep_head = head_slot_r[sweep_beam_r];
+    assign sweep_next = wr_word_r[sweep_beam_r];
   end else begin : g_in_one
-    assign in_beam = '0;
+    assign in_beam    = '0;
+    assign in_slot    = fill_slot_r[0];
+    assign in_staged  = staged_r[0][in_slot];
+    assign in_restart = tags_r[0][in_slot].restart;
+    assign sweep_head = head_slot_r[0];
+    assign sweep_next = wr_word_r[0];
   end
 
   // Every beam has its own slots, so a full beam holds back only its own
   // samples. Credits at norm keep this from happening in operation.
   assign lane = i_samp.t[1:0];
-  assign in_slot = fill_slot_r[in_beam];
-  assign o_samp_ready = live_r && !staged_r[in_beam][in_slot];
+  assign o_samp_ready = live_r && !in_staged;
   assign take = i_samp_valid && o_samp_ready;
   assign batch_end = take && i_samp.last && (lane == 2'd3);
 
@@ -141,7 +161,7 @@ module igz_dbuf
         tags_r[in_beam][in_slot].beam    <= beam_t'(in_beam);
         tags_r[in_beam][in_slot].restart <= i_samp.restart;
       end else begin
-        tags_r[in_beam][in_slot].restart <= tags_r[in_beam][in_slot].restart | i_samp.restart;
+        tags_r[in_beam][in_slot].restart <= in_restart | i_samp.restart;
       end
     end
   end
@@ -167,16 +187,13 @@ module igz_dbuf
   logic                        copy_p2_r;
   logic       [     CPS_W-1:0] copy_index_p2_r;
   logic                        write_done_r;
-  bidx_t                       sweep_beam_r;  // beam of the batch in its sweep
-  region_word_t                sweep_word_r;  // region word written by the sweep
-  region_word_t                wr_word_r [BEAMS];  // next word of each region
   chan_word_t [STAGE_RAMS-1:0] stage_rdata;
   chan_word_t [STAGE_RAMS-1:0] stage_word_r;
 
   for (genvar g = 0; g < STAGE_RAMS; g++) begin : g_stage
     logic                          wr_en;
-    logic       [$clog2(STAGE_DEPTH)-1:0] wr_addr;
-    logic       [$clog2(STAGE_DEPTH)-1:0] rd_addr;
+    logic       [STAGE_ADDR_W-1:0] wr_addr;
+    logic       [STAGE_ADDR_W-1:0] rd_addr;
     chan_word_t                    wr_mask;
 
     if (STAGE_RAMS > 1) begin : g_group
@@ -186,10 +203,10 @@ module igz_dbuf
     end
     if (BEAMS > 1) begin : g_beam_addr
       assign wr_addr = {in_beam, in_slot, chan_r[CPS_W-1:0]};
-      assign rd_addr = {sweep_beam_r, head_slot_r[sweep_beam_r], copy_index_r};
+      assign rd_addr = {sweep_beam_r, sweep_head, copy_index_r};
     end else begin : g_one_addr
       assign wr_addr = {in_slot, chan_r[CPS_W-1:0]};
-      assign rd_addr = {head_slot_r[0], copy_index_r};
+      assign rd_addr = {sweep_head, copy_index_r};
     end
     assign wr_mask = chan_word_t'({Q_W{1'b1}}) << (Q_W * lane);
 
@@ -230,8 +247,8 @@ module igz_dbuf
         fill_slot_r[in_beam]       <= in_slot + 1'b1;
       end
       if (write_done_r) begin
-        staged_r[sweep_beam_r][head_slot_r[sweep_beam_r]] <= 1'b0;
-        head_slot_r[sweep_beam_r] <= head_slot_r[sweep_beam_r] + 1'b1;
+        staged_r[sweep_beam_r][sweep_head] <= 1'b0;
+        head_slot_r[sweep_beam_r]          <= sweep_head + 1'b1;
       end
     end
   end
@@ -569,7 +586,7 @@ module igz_dbuf
   logic                     read_live_ok;
   logic                     write_own_ok;
 
-  assign last_word = wr_word_r[sweep_beam_r] - 1'b1;
+  assign last_word = sweep_next - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -606,7 +623,7 @@ module igz_dbuf
     for (int e = 0; e < NENG; e++) begin
       for (int side = 0; side < 2; side++) begin
         if (bank_wr[e][side]) begin
-          if ({wr_row[ROW_W-1:2], side[0]} != bank_word(sweep_beam_r, wr_word_r[sweep_beam_r])) begin
+          if ({wr_row[ROW_W-1:2], side[0]} != bank_word(sweep_beam_r, sweep_next)) begin
             write_own_ok = 1'b0;
           end
           if (!copy_busy_r) begin
