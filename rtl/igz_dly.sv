@@ -263,6 +263,7 @@ module igz_dly
         end
       end
     end else begin : g_no_base
+      // One beam never reloads
       always_comb begin
         for (int r = 0; r < ROUNDS; r++) begin
           base_file_r[r] = '0;

@@ -3,9 +3,7 @@ module igz_sum
   import igz_pkg::*;
 #(
     parameter  int unsigned NCHAN = FULL_NCHAN,
-    /* verilator lint_off UNUSEDPARAM */
     parameter  int unsigned BEAMS = 1,
-    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned NENG  = NCHAN / CHAN_PER_BANK
 ) (
     input  logic                      i_clk,
@@ -170,6 +168,9 @@ module igz_sum
 
   a_dd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dd_valid |-> !$isunknown(o_dd));
+
+  a_dd_beam :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dd_valid |-> (32'(o_dd.tags.beam) < BEAMS));
 `endif
 `endif
 
