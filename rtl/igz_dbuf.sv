@@ -90,6 +90,7 @@ module igz_dbuf
   slot_t                           head_slot_r [BEAMS];
   logic  [  BEAMS-1:0][SLOTS-1:0]  staged_r;
   tags_t                           tags_r      [BEAMS][SLOTS];
+  logic  [  BEAMS-1:0]             full_r;  // fill slot of the beam is staged
   logic                            stall_r;
   logic                            live_r;
   bidx_t                           sweep_beam_r;  // beam of the batch in its sweep
@@ -98,7 +99,7 @@ module igz_dbuf
 
   // Entries of the sample's beam and of the swept beam. With one beam they
   // are indexed by a constant, so no read can pass the end of an array.
-  logic         in_staged;  // slot being filled is still staged
+  logic         in_full;  // every slot of the sample's beam is staged
   logic         in_restart;  // restart of the slot being filled so far
   slot_t        sweep_head;  // slot of the batch in its sweep
   region_word_t sweep_next;  // next word of the swept beam's region
@@ -106,23 +107,25 @@ module igz_dbuf
   if (BEAMS > 1) begin : g_in_beam
     assign in_beam    = bidx_t'(i_samp.beam);
     assign in_slot    = fill_slot_r[in_beam];
-    assign in_staged  = staged_r[in_beam][in_slot];
+    assign in_full    = full_r[in_beam];
     assign in_restart = tags_r[in_beam][in_slot].restart;
     assign sweep_head = head_slot_r[sweep_beam_r];
     assign sweep_next = wr_word_r[sweep_beam_r];
   end else begin : g_in_one
     assign in_beam    = '0;
     assign in_slot    = fill_slot_r[0];
-    assign in_staged  = staged_r[0][in_slot];
+    assign in_full    = full_r[0];
     assign in_restart = tags_r[0][in_slot].restart;
     assign sweep_head = head_slot_r[0];
     assign sweep_next = wr_word_r[0];
   end
 
   // Every beam has its own slots, so a full beam holds back only its own
-  // samples. Credits at norm keep this from happening in operation.
+  // samples. Credits at norm keep this from happening in operation. The
+  // full flags are registered to keep the path from the sample's beam to
+  // ready short.
   assign lane = i_samp.t[1:0];
-  assign o_samp_ready = live_r && !in_staged;
+  assign o_samp_ready = live_r && !in_full;
   assign take = i_samp_valid && o_samp_ready;
   assign batch_end = take && i_samp.last && (lane == 2'd3);
 
@@ -234,6 +237,27 @@ module igz_dbuf
   // ==========================================================================
   // SLOT AND COPY CONTROL
   // ==========================================================================
+  logic  [BEAMS-1:0][SLOTS-1:0] staged_nxt;
+  slot_t                        fill_slot_nxt[BEAMS];
+  logic  [BEAMS-1:0]            full_nxt;
+
+  always_comb begin
+    staged_nxt = staged_r;
+    for (int b = 0; b < BEAMS; b++) begin
+      fill_slot_nxt[b] = fill_slot_r[b];
+    end
+    if (batch_end) begin
+      staged_nxt[in_beam][in_slot] = 1'b1;
+      fill_slot_nxt[in_beam]       = in_slot + 1'b1;
+    end
+    if (write_done_r) begin
+      staged_nxt[sweep_beam_r][sweep_head] = 1'b0;
+    end
+    for (int b = 0; b < BEAMS; b++) begin
+      full_nxt[b] = staged_nxt[b][fill_slot_nxt[b]];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < BEAMS; b++) begin
@@ -241,14 +265,15 @@ module igz_dbuf
         head_slot_r[b] <= '0;
       end
       staged_r <= '0;
+      full_r   <= '0;
     end else begin
-      if (batch_end) begin
-        staged_r[in_beam][in_slot] <= 1'b1;
-        fill_slot_r[in_beam]       <= in_slot + 1'b1;
+      staged_r <= staged_nxt;
+      full_r   <= full_nxt;
+      for (int b = 0; b < BEAMS; b++) begin
+        fill_slot_r[b] <= fill_slot_nxt[b];
       end
       if (write_done_r) begin
-        staged_r[sweep_beam_r][sweep_head] <= 1'b0;
-        head_slot_r[sweep_beam_r]          <= sweep_head + 1'b1;
+        head_slot_r[sweep_beam_r] <= sweep_head + 1'b1;
       end
     end
   end

@@ -211,6 +211,7 @@ module tb_dedisp4 (
   time_t t_of            [BEAMS];
   int    outstanding     [BEAMS];
   bit    beam_on         [BEAMS];
+  bit    over_credit     [BEAMS];  // batch in flight started past the credit
   int    src_beam = -1;  // beam of the sample in flight
   int    src_chan = 0;
   logic  src_epoch = 1'b0;
@@ -223,6 +224,10 @@ module tb_dedisp4 (
   longint unsigned accepted = 0;
   longint unsigned mixed_batches = 0;
   longint unsigned ready_low = 0;
+  longint unsigned refused_over = 0;
+  longint unsigned stall_events = 0;
+  bit    credit_on = 1'b1;
+  bit    stall_due = 1'b0;
   bit    rst_prev = 1'b0;
   bit    live = 1'b0;
 
@@ -239,7 +244,8 @@ module tb_dedisp4 (
   function automatic int pick_source_beam();
     int choices[$];
     for (int b = 0; b < BEAMS; b++) begin
-      if (beam_on[b] && ((lane_of[b] != 0) || (outstanding[b] < int'(STAGE_SLOTS)))) choices.push_back(b);
+      if (beam_on[b] && ((lane_of[b] != 0) || (outstanding[b] < int'(STAGE_SLOTS)) || !credit_on))
+        choices.push_back(b);
     end
     if (choices.size() == 0) return -1;
     return choices[$urandom_range(choices.size() - 1, 0)];
@@ -256,6 +262,7 @@ module tb_dedisp4 (
       src_epoch   = !src_epoch;
       shadow_plan = src_plan;
     end
+    if ((src_chan == 0) && (k == 0)) over_credit[b] = (outstanding[b] >= int'(STAGE_SLOTS));
     value = sample_value(b, src_chan, k);
     build_x[b][src_chan*LANES+k] = value;
     samp_valid   <= 1'b1;
@@ -327,7 +334,12 @@ module tb_dedisp4 (
       live = 1'b0;
     end else begin
       holding = samp_valid && !samp_ready;
-      if (samp_valid && live && !samp_ready) ready_low++;
+      if (samp_valid && live && !samp_ready) begin
+        if (over_credit[src_beam]) refused_over++;
+        else ready_low++;
+      end
+      if (stall) stall_events++;
+      if (stall != stall_due) fail($sformatf("tb_dedisp4: stall event %0b where %0b was due", stall, stall_due));
       if (samp_valid && samp_ready) begin
         accepted++;
         advance();
@@ -343,6 +355,7 @@ module tb_dedisp4 (
       end
       live = 1'b1;
     end
+    stall_due = rst_n && samp_valid && !samp_ready;
   end
 
   // ==========================================================================
@@ -646,6 +659,7 @@ module tb_dedisp4 (
       t_of[b] = time_t'($urandom_range(1000, 0) * 4);
       lane_of[b] = 0;
       outstanding[b] = 0;
+      over_credit[b] = 1'b0;
       wait_sweeps[b] = 0;
       sweeps_of[b] = 0;
       frees_of[b] = 0;
@@ -706,6 +720,20 @@ module tb_dedisp4 (
     beam_on[0] = 1'b1;
     wait_batches(4);
 
+    // Beam 0 alone and past its credit: staging refuses its next batch until
+    // a sweep frees one of its slots
+    for (int b = 1; b < BEAMS; b++) beam_on[b] = 1'b0;
+    credit_on = 1'b0;
+    snr_ready_pct = 0;
+    src_valid_pct = 100;
+    while (refused_over < 200) @(posedge clk);
+    if (stall_events == 0) fail("tb_dedisp4: no stall event while beam 0 was refused");
+    snr_ready_pct = 100;
+    wait_cycles(2000);
+    credit_on = 1'b1;
+    for (int b = 1; b < BEAMS; b++) beam_on[b] = 1'b1;
+    wait_batches(2);
+
     // Reset during a sweep, with the source running on
     while (!rd_valid) @(posedge clk);
     wait_cycles($urandom_range(150, 10));
@@ -739,6 +767,7 @@ module tb_dedisp4 (
              sweeps_of[2], sweeps_of[3], frees_of[0], frees_of[1], frees_of[2], frees_of[3]);
     $display("tb_dedisp4: %0d choices checked, %0d old-before-new pairs, longest wait %0d sweeps, %0d mixed-epoch batches",
              order_checks, old_first_checks, worst_wait, mixed_batches);
+    $display("tb_dedisp4: %0d offers past the credit refused, %0d stall events", refused_over, stall_events);
     $display("tb_dedisp4: %0d back-to-back gaps checked, %0d whole sweeps at the deepest delay, %0d batches in beam 1",
              back_to_back_checks, deep_sweeps, hist_tags[1].size());
     if (ready_low != 0) fail($sformatf("tb_dedisp4: staging refused %0d offers within credit", ready_low));
