@@ -320,7 +320,9 @@ When the write phase of a sweep ends, ``o_slot_free[b]`` pulses for one
 cycle for the beam ``b`` swept. This is the credit that ``igz_norm``
 counts, so a beam's samples reach staging only when the beam has a free
 slot and ``o_samp_ready`` stays high in operation. If a beam's slots were
-all staged, ready would fall only for that beam's samples.
+all staged, ready would fall only for that beam's samples. A registered
+full flag per beam keeps the path from the sample's ``beam`` to ready to
+one multiplexer.
 
 Epoch. A batch takes its ``epoch`` from each lane in turn, so the last
 lane's is kept. A beam caught in mid-batch by a plan switch has the old
@@ -381,7 +383,9 @@ is staged, that a beam waits at most three sweeps, and that
 then. Its sequence is: interleaved beams with random gaps, a plan switch
 with batches of both epochs staged in every beam and beams caught in
 mid-batch, all sixteen slots staged and then swept back to back, beams
-that stop and restart, a reset in a sweep, and ``NDM`` of 16 and 32 with a
+that stop and restart, one beam offered past its credit (its samples are
+refused, with the stall event, until a sweep frees one of its slots), a
+reset in a sweep, and ``NDM`` of 16 and 32 with a
 largest delay of exactly 504 over more than 128 batches per beam, with a
 pulse in beam 1 whose track crosses word 0 of its region.
 
@@ -426,11 +430,13 @@ pulse in beam 1 whose track crosses word 0 of its region.
    * - full build occupancy
      - 66.94% (target at most 70%)
    * - test4 samples checked bit-exactly
-     - 24,336 (22,128 more reach back before reset and are undefined)
+     - 24,400 (22,992 more reach back before reset and are undefined)
    * - test4 sweeps, each with one slot freed
-     - 169, 172, 169 and 169 for beams 0 to 3
+     - 174, 175, 172 and 173 for beams 0 to 3
    * - test4 choices checked against the model
-     - 680, with 301 pairs of an old-epoch batch swept while a newer one waited
+     - 695, with 301 pairs of an old-epoch batch swept while a newer one waited
+   * - test4 offers refused past the credit
+     - 2,609, each with its stall event
    * - test4 longest wait of a staged beam
      - 3 sweeps
    * - test4 batches caught in mid-batch by a switch
@@ -438,7 +444,7 @@ pulse in beam 1 whose track crosses word 0 of its region.
    * - test4 back-to-back gaps checked
      - 6
    * - test4 whole sweeps checked at the deepest delay
-     - 80
+     - 81
 
 The pointer rule is proved by SymbiYosys on ``igz_dbuf`` at the test build
 (``dv/formal/dbuf``, job ``dbuf``) and at the test4 build (job ``dbuf4``).
