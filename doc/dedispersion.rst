@@ -387,7 +387,11 @@ that stop and restart, one beam offered past its credit (its samples are
 refused, with the stall event, until a sweep frees one of its slots), a
 reset in a sweep, and ``NDM`` of 16 and 32 with a
 largest delay of exactly 504 over more than 128 batches per beam, with a
-pulse in beam 1 whose track crosses word 0 of its region.
+pulse in beam 1 whose track crosses word 0 of its region. A fourth
+instance at the full four-beam build (256 channels, ``NDM = 256`` per
+beam) is fed one spectrum per beam every 6,144 cycles, the beams in turn,
+with delays of at most 12 samples. It measures the sweep length and the
+occupancy over 16 sweeps, and its output is checked the same way.
 
 .. list-table::
    :header-rows: 1
@@ -430,21 +434,27 @@ pulse in beam 1 whose track crosses word 0 of its region.
    * - full build occupancy
      - 66.94% (target at most 70%)
    * - test4 samples checked bit-exactly
-     - 24,400 (22,992 more reach back before reset and are undefined)
+     - 24,432 (23,000 more reach back before reset and are undefined)
    * - test4 sweeps, each with one slot freed
-     - 174, 175, 172 and 173 for beams 0 to 3
+     - 173, 177, 172 and 173 for beams 0 to 3
    * - test4 choices checked against the model
-     - 695, with 301 pairs of an old-epoch batch swept while a newer one waited
+     - 696, with 305 pairs of an old-epoch batch swept while a newer one waited
    * - test4 offers refused past the credit
      - 2,609, each with its stall event
    * - test4 longest wait of a staged beam
      - 3 sweeps
    * - test4 batches caught in mid-batch by a switch
-     - 2
+     - 4
    * - test4 back-to-back gaps checked
      - 6
    * - test4 whole sweeps checked at the deepest delay
-     - 81
+     - 82
+   * - full four-beam build samples checked bit-exactly
+     - 25,796
+   * - full four-beam build busy cycles per batch
+     - 4,164 (budget 4,192)
+   * - full four-beam build occupancy
+     - 67.77% (target at most 70%)
 
 The pointer rule is proved by SymbiYosys on ``igz_dbuf`` at the test build
 (``dv/formal/dbuf``, job ``dbuf``) and at the test4 build (job ``dbuf4``).
