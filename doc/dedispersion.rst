@@ -467,5 +467,6 @@ lies in the swept beam's region, at most ``WORDS / BEAMS - 2`` words behind
 the last word written there, and every write goes to the swept beam's
 region at its write pointer. Both are also asserted in simulation. The
 proofs use PDR and are unbounded, so they cover the word wrap. Removing
-the single-RAM rule for aligned windows, or addressing a read with another
-beam's region, gives a counterexample in the four-beam job.
+the single-RAM rule for aligned windows gives a counterexample in both
+jobs, and addressing a read with another beam's region one in the
+four-beam job.
