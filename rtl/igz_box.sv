@@ -3,9 +3,7 @@ module igz_box
   import igz_pkg::*;
 #(
     parameter int unsigned NDM_MAX = 1024,
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned BEAMS = 1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -22,6 +20,8 @@ module igz_box
   localparam int unsigned SEQ = HIST + LANES;  // history plus the new batch
   localparam int unsigned ROW_W = 192;
   localparam int unsigned ROW_ADDR_W = (NDM_MAX > 1) ? $clog2(NDM_MAX) : 1;
+  localparam int unsigned BEAM_BITS = (BEAMS > 1) ? $clog2(BEAMS) : 0;
+  localparam int unsigned BEAM_NDM = NDM_MAX / BEAMS;  // rows of one beam
   localparam int unsigned SUM4_W = DD_W + 2;
 
   typedef logic signed [DD_W-1:0] samp_t;
@@ -78,10 +78,24 @@ module igz_box
     hist_r <= row_rdata;
   end
 
+  // Row of a DM, in its beam's block of rows. DM bits above the beam's
+  // trials are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ROW_ADDR_W-1:0] row_of(dm_t dm, beam_t beam);
+    if (BEAMS > 1) begin
+      row_of = (ROW_ADDR_W'(beam) << (ROW_ADDR_W - BEAM_BITS)) |
+               (ROW_ADDR_W'(dm) & ROW_ADDR_W'(BEAM_NDM - 1));
+    end else begin
+      row_of = ROW_ADDR_W'(dm);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Read on arrival, write back two cycles later from the registered row
   assign ram_en   = i_dd_valid || valid_s2_r;
   assign ram_we   = valid_s2_r;
-  assign ram_addr = valid_s2_r ? ROW_ADDR_W'(beat_s2_r.dm) : ROW_ADDR_W'(i_dd.dm);
+  assign ram_addr = valid_s2_r ? row_of(beat_s2_r.dm, beat_s2_r.tags.beam) :
+                                 row_of(i_dd.dm, i_dd.tags.beam);
 
   igz_ram_1p #(
       .DEPTH(NDM_MAX),
@@ -183,8 +197,9 @@ module igz_box
   else $error("igz_box: beats closer than 16 cycles");
 
   a_dm_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dd_valid |-> (32'(i_dd.dm) < NDM_MAX))
-  else $error("igz_box: DM %0d beyond NDM_MAX", i_dd.dm);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dd_valid |-> (32'(i_dd.dm) < BEAM_NDM) && (32'(i_dd.tags.beam) < BEAMS))
+  else $error("igz_box: DM %0d of beam %0d beyond the beam's rows", i_dd.dm, i_dd.tags.beam);
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_dd_valid));

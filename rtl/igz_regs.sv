@@ -3,7 +3,7 @@ module igz_regs
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = 256,
-    parameter int unsigned BEAMS = 1,
+    parameter int unsigned BEAMS   = 1,
     parameter int unsigned NDM_MAX = 1024
 ) (
     input  logic                 i_clk,
@@ -43,7 +43,7 @@ module igz_regs
     output coef_t                o_coef_rd_data,
     // EVENTS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_ev_t   [BEAMS-1:0] i_fe_ev,
+    input  fe_ev_t   [BEAMS-1:0] i_fe_ev,  // slot_drop only at BEAMS > 1
     input  pkt_ev_t              i_pkt_ev,
     input  norm_ev_t             i_norm_ev,
     input  rfi_ev_t              i_rfi_ev,
@@ -59,6 +59,10 @@ module igz_regs
 
   localparam int unsigned RAM_ADDR_W = (NCHAN > 1) ? $clog2(NCHAN) : 1;
   localparam int unsigned CNT_INDEX_W = $clog2(NCNT);
+  localparam int unsigned INC_W = $clog2(BEAMS + 1);  // events of every beam in one cycle
+  localparam int unsigned NBEAM_CNT = BEAMS * NBCNT;
+  localparam int unsigned BEAM_CNT_INDEX_W = $clog2(NBEAM_CNT);
+  localparam int unsigned BEAM_SEL_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
   localparam int unsigned WORD_BITS = 32;
   localparam int unsigned DELAY_FULL_W = COEF_W + DM0_W + 1 - COEF_FRAC;
 
@@ -86,7 +90,19 @@ module igz_regs
       (NCNT'(1) << CNT_CL_QUEUE_DROP) | (NCNT'(1) << CNT_CL_FIFO_DROP) |
       (NCNT'(1) << CNT_CL_STORMS) | (NCNT'(1) << CNT_CL_STORM_HITS) |
       (NCNT'(1) << CNT_REG_REFUSED) | (NCNT'(1) << CNT_PLAN_APPLIED) |
-      (NCNT'(1) << CNT_PLAN_REFUSED);
+      (NCNT'(1) << CNT_PLAN_REFUSED) |
+      ((BEAMS > 1) ? ((NCNT'(1) << CNT_PKT_BEAM) | (NCNT'(1) << CNT_FE_SLOT_DROP)) : '0);
+
+  // Counters of one beam, by index
+  localparam logic [NBCNT-1:0] BCNT_USED = (NBCNT'(1) << BCNT_FE_SPECTRA) |
+      (NBCNT'(1) << BCNT_FE_SHORT) | (NBCNT'(1) << BCNT_FE_LONG) | (NBCNT'(1) << BCNT_FE_LATE) |
+      (NBCNT'(1) << BCNT_FE_GAP_FILL) | (NBCNT'(1) << BCNT_FE_TIMEOUT_FILL) |
+      (NBCNT'(1) << BCNT_FE_RESYNC) | (NBCNT'(1) << BCNT_FE_STRAY) |
+      (NBCNT'(1) << BCNT_FE_SLOT_DROP) | (NBCNT'(1) << BCNT_CL_CLUSTERS) |
+      (NBCNT'(1) << BCNT_CL_TRIGGERS) | (NBCNT'(1) << BCNT_CL_RECORDS) |
+      (NBCNT'(1) << BCNT_CL_TRUNCATED) | (NBCNT'(1) << BCNT_CL_QUEUE_DROP) |
+      (NBCNT'(1) << BCNT_CL_FIFO_DROP) | (NBCNT'(1) << BCNT_CL_STORMS) |
+      (NBCNT'(1) << BCNT_CL_STORM_HITS);
 
   typedef enum logic [3:0] {
     REGION_NONE,
@@ -97,12 +113,14 @@ module igz_regs
     REGION_DEAD,
     REGION_SKFLAG,
     REGION_CNT,
+    REGION_BEAM_CNT,
     REGION_COEF
   } region_e;
 
   typedef enum logic [1:0] {
     READ_LOCAL,
     READ_CNT,
+    READ_BEAM_CNT,
     READ_COEF
   } read_kind_e;
 
@@ -111,6 +129,8 @@ module igz_regs
   // ==========================================================================
   function automatic region_e decode(addr_t addr);
     if (addr <= REG_MAX_DELAY) begin
+      decode = REGION_CSR;
+    end else if ((BEAMS > 1) && ((addr == REG_IRQ_BEAM) || (addr == REG_BEAM_SEL))) begin
       decode = REGION_CSR;
     end else if ((addr >= REG_PLAN_NDM) && (addr <= REG_PLAN_STORM)) begin
       decode = REGION_PLAN;
@@ -124,6 +144,9 @@ module igz_regs
       decode = REGION_SKFLAG;
     end else if ((addr >= REG_CNT_BASE) && (addr < REG_CNT_BASE + addr_t'(4 * NCNT))) begin
       decode = REGION_CNT;
+    end else if ((BEAMS > 1) && (addr >= REG_BEAM_CNT_BASE) &&
+                 (addr < REG_BEAM_CNT_BASE + addr_t'(BEAM_CNT_STRIDE * BEAMS))) begin
+      decode = REGION_BEAM_CNT;
     end else if ((addr >= REG_COEF_BASE) && (addr < REG_COEF_BASE + addr_t'(4 * NCHAN_LIMIT))) begin
       decode = REGION_COEF;
     end else begin
@@ -271,7 +294,8 @@ module igz_regs
 
   igz_regs_plan #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_plan (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -435,92 +459,169 @@ module igz_regs
   // ==========================================================================
   // COUNTERS
   // ==========================================================================
-  logic [ NCNT-1:0] cnt_inc;
-  logic             cnt_rd_en;
-  logic [CNT_W-1:0] cnt_rd_data;
+  logic [     NCNT-1:0][INC_W-1:0] cnt_inc;
+  logic                            cnt_rd_en;
+  logic [    CNT_W-1:0]            cnt_rd_data;
+  logic                            cnt_clear;
+  logic                            beam_cnt_rd_en;
+  logic [    CNT_W-1:0]            beam_cnt_rd_data;
 
+  assign cnt_clear = wr_effect && wr_cnt_clear;
+
+  // Front-end and clustering counters add the events of every beam
   always_comb begin
     cnt_inc = '0;
 
-    cnt_inc[CNT_FE_SPECTRA] = i_fe_ev[0].spectra;
-    cnt_inc[CNT_FE_SHORT] = i_fe_ev[0].short_spec;
-    cnt_inc[CNT_FE_LONG] = i_fe_ev[0].long_spec;
-    cnt_inc[CNT_FE_LATE] = i_fe_ev[0].late;
-    cnt_inc[CNT_FE_GAP_FILL] = i_fe_ev[0].gap_fill;
-    cnt_inc[CNT_FE_TIMEOUT_FILL] = i_fe_ev[0].timeout_fill;
-    cnt_inc[CNT_FE_RESYNC] = i_fe_ev[0].resync;
-    cnt_inc[CNT_FE_STRAY] = i_fe_ev[0].stray;
+    for (int b = 0; b < BEAMS; b++) begin
+      cnt_inc[CNT_FE_SPECTRA]      = cnt_inc[CNT_FE_SPECTRA] + INC_W'(i_fe_ev[b].spectra);
+      cnt_inc[CNT_FE_SHORT]        = cnt_inc[CNT_FE_SHORT] + INC_W'(i_fe_ev[b].short_spec);
+      cnt_inc[CNT_FE_LONG]         = cnt_inc[CNT_FE_LONG] + INC_W'(i_fe_ev[b].long_spec);
+      cnt_inc[CNT_FE_LATE]         = cnt_inc[CNT_FE_LATE] + INC_W'(i_fe_ev[b].late);
+      cnt_inc[CNT_FE_GAP_FILL]     = cnt_inc[CNT_FE_GAP_FILL] + INC_W'(i_fe_ev[b].gap_fill);
+      cnt_inc[CNT_FE_TIMEOUT_FILL] = cnt_inc[CNT_FE_TIMEOUT_FILL] +
+                                     INC_W'(i_fe_ev[b].timeout_fill);
+      cnt_inc[CNT_FE_RESYNC]       = cnt_inc[CNT_FE_RESYNC] + INC_W'(i_fe_ev[b].resync);
+      cnt_inc[CNT_FE_STRAY]        = cnt_inc[CNT_FE_STRAY] + INC_W'(i_fe_ev[b].stray);
 
-    cnt_inc[CNT_PKT_FRAMES] = i_pkt_ev.frames;
-    cnt_inc[CNT_PKT_MAC_ERR] = i_pkt_ev.mac_err;
-    cnt_inc[CNT_PKT_ETHERTYPE] = i_pkt_ev.ethertype;
-    cnt_inc[CNT_PKT_IP_HDR] = i_pkt_ev.ip_hdr;
-    cnt_inc[CNT_PKT_FRAGMENT] = i_pkt_ev.fragment;
-    cnt_inc[CNT_PKT_IP_CSUM] = i_pkt_ev.ip_csum;
-    cnt_inc[CNT_PKT_PROTO] = i_pkt_ev.proto;
-    cnt_inc[CNT_PKT_DST] = i_pkt_ev.dst;
-    cnt_inc[CNT_PKT_LENGTH] = i_pkt_ev.length;
-    cnt_inc[CNT_PKT_PAYLOAD] = i_pkt_ev.payload;
-    cnt_inc[CNT_PKT_FULL] = i_pkt_ev.full;
+      cnt_inc[CNT_CL_CLUSTERS]     = cnt_inc[CNT_CL_CLUSTERS] + INC_W'(i_clus_ev[b].cluster);
+      cnt_inc[CNT_CL_TRIGGERS]     = cnt_inc[CNT_CL_TRIGGERS] + INC_W'(i_clus_ev[b].trigger);
+      cnt_inc[CNT_CL_RECORDS]      = cnt_inc[CNT_CL_RECORDS] + INC_W'(i_clus_ev[b].record);
+      cnt_inc[CNT_CL_TRUNCATED]    = cnt_inc[CNT_CL_TRUNCATED] + INC_W'(i_clus_ev[b].truncated);
+      cnt_inc[CNT_CL_QUEUE_DROP]   = cnt_inc[CNT_CL_QUEUE_DROP] +
+                                     INC_W'(i_clus_ev[b].queue_drop);
+      cnt_inc[CNT_CL_FIFO_DROP]    = cnt_inc[CNT_CL_FIFO_DROP] + INC_W'(i_clus_ev[b].fifo_drop);
+      cnt_inc[CNT_CL_STORMS]       = cnt_inc[CNT_CL_STORMS] + INC_W'(i_clus_ev[b].storm);
+      cnt_inc[CNT_CL_STORM_HITS]   = cnt_inc[CNT_CL_STORM_HITS] + INC_W'(i_clus_ev[b].storm_hit);
 
-    cnt_inc[CNT_NORM_SPECTRA] = i_norm_ev.spectra;
-    cnt_inc[CNT_NORM_CLIP] = i_norm_ev.clip;
-    cnt_inc[CNT_NORM_DEAD] = i_norm_ev.dead;
-    cnt_inc[CNT_NORM_IDLE_DROP] = i_norm_ev.idle_drop;
-    cnt_inc[CNT_RFI_SK_FLAG] = i_rfi_ev.sk_flag;
-    cnt_inc[CNT_RFI_IMPULSE] = i_rfi_ev.impulse;
+      if (BEAMS > 1) begin
+        cnt_inc[CNT_FE_SLOT_DROP] = cnt_inc[CNT_FE_SLOT_DROP] + INC_W'(i_fe_ev[b].slot_drop);
+      end
+    end
 
-    cnt_inc[CNT_DD_SWEEPS] = i_dd_ev.sweep;
-    cnt_inc[CNT_DD_BUSY] = i_dd_ev.busy;
-    cnt_inc[CNT_DD_STALL] = i_dd_ev.stall;
-    cnt_inc[CNT_CYCLES] = 1'b1;
-    cnt_inc[CNT_SNR_HITS] = i_snr_ev.hit;
-    cnt_inc[CNT_SNR_BLANKED] = i_snr_ev.blanked;
+    cnt_inc[CNT_PKT_FRAMES] = INC_W'(i_pkt_ev.frames);
+    cnt_inc[CNT_PKT_MAC_ERR] = INC_W'(i_pkt_ev.mac_err);
+    cnt_inc[CNT_PKT_ETHERTYPE] = INC_W'(i_pkt_ev.ethertype);
+    cnt_inc[CNT_PKT_IP_HDR] = INC_W'(i_pkt_ev.ip_hdr);
+    cnt_inc[CNT_PKT_FRAGMENT] = INC_W'(i_pkt_ev.fragment);
+    cnt_inc[CNT_PKT_IP_CSUM] = INC_W'(i_pkt_ev.ip_csum);
+    cnt_inc[CNT_PKT_PROTO] = INC_W'(i_pkt_ev.proto);
+    cnt_inc[CNT_PKT_DST] = INC_W'(i_pkt_ev.dst);
+    cnt_inc[CNT_PKT_LENGTH] = INC_W'(i_pkt_ev.length);
+    cnt_inc[CNT_PKT_PAYLOAD] = INC_W'(i_pkt_ev.payload);
+    cnt_inc[CNT_PKT_FULL] = INC_W'(i_pkt_ev.full);
+    if (BEAMS > 1) begin
+      cnt_inc[CNT_PKT_BEAM] = INC_W'(i_pkt_ev.beam_id);
+    end
 
-    cnt_inc[CNT_CL_CLUSTERS] = i_clus_ev[0].cluster;
-    cnt_inc[CNT_CL_TRIGGERS] = i_clus_ev[0].trigger;
-    cnt_inc[CNT_CL_RECORDS] = i_clus_ev[0].record;
-    cnt_inc[CNT_CL_TRUNCATED] = i_clus_ev[0].truncated;
-    cnt_inc[CNT_CL_QUEUE_DROP] = i_clus_ev[0].queue_drop;
-    cnt_inc[CNT_CL_FIFO_DROP] = i_clus_ev[0].fifo_drop;
-    cnt_inc[CNT_CL_STORMS] = i_clus_ev[0].storm;
-    cnt_inc[CNT_CL_STORM_HITS] = i_clus_ev[0].storm_hit;
+    cnt_inc[CNT_NORM_SPECTRA] = INC_W'(i_norm_ev.spectra);
+    cnt_inc[CNT_NORM_CLIP] = INC_W'(i_norm_ev.clip);
+    cnt_inc[CNT_NORM_DEAD] = INC_W'(i_norm_ev.dead);
+    cnt_inc[CNT_NORM_IDLE_DROP] = INC_W'(i_norm_ev.idle_drop);
+    cnt_inc[CNT_RFI_SK_FLAG] = INC_W'(i_rfi_ev.sk_flag);
+    cnt_inc[CNT_RFI_IMPULSE] = INC_W'(i_rfi_ev.impulse);
 
-    cnt_inc[CNT_REG_REFUSED] = wr_ack && wr_refused;
-    cnt_inc[CNT_PLAN_APPLIED] = plan_switched;
-    cnt_inc[CNT_PLAN_REFUSED] = plan_refused;
+    cnt_inc[CNT_DD_SWEEPS] = INC_W'(i_dd_ev.sweep);
+    cnt_inc[CNT_DD_BUSY] = INC_W'(i_dd_ev.busy);
+    cnt_inc[CNT_DD_STALL] = INC_W'(i_dd_ev.stall);
+    cnt_inc[CNT_CYCLES] = INC_W'(1);
+    cnt_inc[CNT_SNR_HITS] = INC_W'(i_snr_ev.hit);
+    cnt_inc[CNT_SNR_BLANKED] = INC_W'(i_snr_ev.blanked);
+
+    cnt_inc[CNT_REG_REFUSED] = INC_W'(wr_ack && wr_refused);
+    cnt_inc[CNT_PLAN_APPLIED] = INC_W'(plan_switched);
+    cnt_inc[CNT_PLAN_REFUSED] = INC_W'(plan_refused);
   end
 
   igz_regs_cnt #(
       .NCNT (NCNT),
       .CNT_W(CNT_W),
-      .USED (CNT_USED)
+      .USED (CNT_USED),
+      .INC_W(INC_W)
   ) u_cnt (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_inc     (cnt_inc),
-      .i_clear   (wr_effect && wr_cnt_clear),
+      .i_clear   (cnt_clear),
       .i_rd_en   (cnt_rd_en),
       .i_rd_index(rd_addr[CNT_INDEX_W+1:2]),
       .o_rd_data (cnt_rd_data)
   );
 
+  // Counters of each beam, beam b at index NBCNT b + i
+  if (BEAMS > 1) begin : g_beam_cnt
+    logic [NBEAM_CNT-1:0] beam_cnt_inc;
+
+    always_comb begin
+      beam_cnt_inc = '0;
+      for (int b = 0; b < BEAMS; b++) begin
+        beam_cnt_inc[NBCNT*b+BCNT_FE_SPECTRA]      = i_fe_ev[b].spectra;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_SHORT]        = i_fe_ev[b].short_spec;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_LONG]         = i_fe_ev[b].long_spec;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_LATE]         = i_fe_ev[b].late;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_GAP_FILL]     = i_fe_ev[b].gap_fill;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_TIMEOUT_FILL] = i_fe_ev[b].timeout_fill;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_RESYNC]       = i_fe_ev[b].resync;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_STRAY]        = i_fe_ev[b].stray;
+        beam_cnt_inc[NBCNT*b+BCNT_FE_SLOT_DROP]    = i_fe_ev[b].slot_drop;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_CLUSTERS]     = i_clus_ev[b].cluster;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_TRIGGERS]     = i_clus_ev[b].trigger;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_RECORDS]      = i_clus_ev[b].record;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_TRUNCATED]    = i_clus_ev[b].truncated;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_QUEUE_DROP]   = i_clus_ev[b].queue_drop;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_FIFO_DROP]    = i_clus_ev[b].fifo_drop;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_STORMS]       = i_clus_ev[b].storm;
+        beam_cnt_inc[NBCNT*b+BCNT_CL_STORM_HITS]   = i_clus_ev[b].storm_hit;
+      end
+    end
+
+    igz_regs_cnt #(
+        .NCNT (NBEAM_CNT),
+        .CNT_W(CNT_W),
+        .USED ({BEAMS{BCNT_USED}})
+    ) u_beam_cnt (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_inc     (beam_cnt_inc),
+        .i_clear   (cnt_clear),
+        .i_rd_en   (beam_cnt_rd_en),
+        .i_rd_index(rd_addr[BEAM_CNT_INDEX_W+1:2]),
+        .o_rd_data (beam_cnt_rd_data)
+    );
+  end else begin : g_no_beam_cnt
+    logic unused_beam_cnt;
+    assign unused_beam_cnt  = beam_cnt_rd_en;
+    assign beam_cnt_rd_data = '0;
+  end
+
   // ==========================================================================
   // INTERRUPT
   // ==========================================================================
   logic [NIRQ-1:0] irq_wr_bits;
+  logic [BEAMS-1:0] beam_storm_start;
+  logic [BEAMS-1:0] beam_storm_end;
+  logic [BEAMS-1:0] beam_cand_overflow;
+  logic [BEAMS-1:0] beam_resync;
+  logic [BEAMS-1:0] beam_cand_avail;
 
   assign irq_wr_bits = wr_data[NIRQ-1:0] & wr_bits[NIRQ-1:0];
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_beam_irq
+    assign beam_storm_start[b]   = i_clus_ev[b].storm_start;
+    assign beam_storm_end[b]     = i_clus_ev[b].storm_end;
+    assign beam_cand_overflow[b] = i_clus_ev[b].queue_drop || i_clus_ev[b].fifo_drop;
+    assign beam_resync[b]        = i_fe_ev[b].resync;
+    assign beam_cand_avail[b]    = i_clus_ev[b].cand_avail;
+  end
 
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_PLAN_APPLIED] = plan_switched;
     irq_set[IRQ_PLAN_ERROR] = plan_refused;
-    irq_set[IRQ_STORM_START] = i_clus_ev[0].storm_start;
-    irq_set[IRQ_STORM_END] = i_clus_ev[0].storm_end;
-    irq_set[IRQ_CAND_OVERFLOW] = i_clus_ev[0].queue_drop || i_clus_ev[0].fifo_drop;
-    irq_set[IRQ_RESYNC] = i_fe_ev[0].resync;
-    irq_set[IRQ_CAND_AVAIL] = i_clus_ev[0].cand_avail;
+    irq_set[IRQ_STORM_START] = |beam_storm_start;
+    irq_set[IRQ_STORM_END] = |beam_storm_end;
+    irq_set[IRQ_CAND_OVERFLOW] = |beam_cand_overflow;
+    irq_set[IRQ_RESYNC] = |beam_resync;
+    irq_set[IRQ_CAND_AVAIL] = |beam_cand_avail;
 
     irq_clear = '0;
     irq_enable_nxt = irq_enable_r;
@@ -550,6 +651,59 @@ module igz_regs
   assign o_irq = irq_r;
 
   // ==========================================================================
+  // BEAM OF THE LATEST EVENTS, BEAM SELECT
+  // ==========================================================================
+  logic [           9:0] irq_beam;
+  logic [BEAM_SEL_W-1:0] beam_sel;
+
+  if (BEAMS > 1) begin : g_beam_regs
+    logic [           9:0] irq_beam_r;
+    logic [BEAM_SEL_W-1:0] beam_sel_r;
+
+    // Lowest beam with an event, for two beams in one cycle
+    function automatic logic [BEAM_W-1:0] lowest_beam(logic [BEAMS-1:0] bits);
+      lowest_beam = '0;
+      for (int b = BEAMS - 1; b >= 0; b--) begin
+        if (bits[b]) begin
+          lowest_beam = BEAM_W'(b);
+        end
+      end
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        irq_beam_r <= '0;
+        beam_sel_r <= '0;
+      end else begin
+        if (|beam_storm_start) begin
+          irq_beam_r[IRQ_BEAM_STORM_START+:BEAM_W] <= lowest_beam(beam_storm_start);
+        end
+        if (|beam_storm_end) begin
+          irq_beam_r[IRQ_BEAM_STORM_END+:BEAM_W] <= lowest_beam(beam_storm_end);
+        end
+        if (|beam_cand_overflow) begin
+          irq_beam_r[IRQ_BEAM_CAND_OVERFLOW+:BEAM_W] <= lowest_beam(beam_cand_overflow);
+        end
+        if (|beam_resync) begin
+          irq_beam_r[IRQ_BEAM_RESYNC+:BEAM_W] <= lowest_beam(beam_resync);
+        end
+        if (|beam_cand_avail) begin
+          irq_beam_r[IRQ_BEAM_CAND_AVAIL+:BEAM_W] <= lowest_beam(beam_cand_avail);
+        end
+        if (wr_effect && (wr_addr == REG_BEAM_SEL) && wr_strb[0]) begin
+          beam_sel_r <= wr_data[BEAM_SEL_W-1:0];
+        end
+      end
+    end
+
+    assign irq_beam = irq_beam_r;
+    assign beam_sel = beam_sel_r;
+  end else begin : g_one_beam
+    assign irq_beam = '0;
+    assign beam_sel = '0;
+  end
+
+  // ==========================================================================
   // READ
   // ==========================================================================
   // Every register is sampled in the cycle after the AR handshake (rd_start)
@@ -571,9 +725,10 @@ module igz_regs
   assign rd_coef = (rd_region == REGION_COEF) && coef_in_build(rd_addr[9:2]);
   assign coef_rd_req = (rd_start && rd_coef) || coef_rd_wait_r;
   assign cnt_rd_en = rd_start && (rd_region == REGION_CNT);
+  assign beam_cnt_rd_en = rd_start && (rd_region == REGION_BEAM_CNT);
 
-  assign dead_pad = NCHAN_LIMIT'(i_dead[0]);
-  assign sk_pad = NCHAN_LIMIT'(i_sk_flags[0]);
+  assign dead_pad = NCHAN_LIMIT'(i_dead[beam_sel]);
+  assign sk_pad = NCHAN_LIMIT'(i_sk_flags[beam_sel]);
 
   always_comb begin
     status_word = '0;
@@ -583,8 +738,12 @@ module igz_regs
     status_word[STATUS_ACTIVE] = active_r;
     status_word[STATUS_CAUSE_LSB+:4] = cause_r;
     status_word[STATUS_EPOCH] = epoch_r;
-    status_word[STATUS_STORM] = i_storm[0];
-    status_word[STATUS_BLANK] = i_blank[0];
+    status_word[STATUS_STORM] = |i_storm;
+    status_word[STATUS_BLANK] = |i_blank;
+    if (BEAMS > 1) begin
+      status_word[STATUS_BEAM_STORM_LSB+:BEAMS] = i_storm;
+      status_word[STATUS_BEAM_BLANK_LSB+:BEAMS] = i_blank;
+    end
   end
 
   always_comb begin
@@ -593,11 +752,16 @@ module igz_regs
       REGION_CSR: begin
         unique case (rd_addr)
           REG_ID: rd_view = ID_VALUE;
-          REG_BUILD: rd_view = {16'(NDM_MAX), 16'(NCHAN)};
+          REG_BUILD: begin
+            rd_view = {16'(NDM_MAX), 16'(NCHAN)};
+            rd_view[BUILD_BEAMS_LSB+:BEAM_W] = BEAM_W'(BEAMS - 1);
+          end
           REG_STATUS: rd_view = status_word;
           REG_IRQ_STATUS: rd_view = 32'(irq_status_r);
           REG_IRQ_ENABLE: rd_view = 32'(irq_enable_r);
           REG_MAX_DELAY: rd_view = 32'(max_delay_r);
+          REG_IRQ_BEAM: rd_view = 32'(irq_beam);
+          REG_BEAM_SEL: rd_view = 32'(beam_sel);
           default: ;
         endcase
       end
@@ -628,6 +792,8 @@ module igz_regs
       rd_resp_r  <= (rd_region == REGION_NONE) ? RESP_DECERR : RESP_OKAY;
       if (rd_region == REGION_CNT) begin
         rd_kind_r <= READ_CNT;
+      end else if (rd_region == REGION_BEAM_CNT) begin
+        rd_kind_r <= READ_BEAM_CNT;
       end else if (rd_coef) begin
         rd_kind_r <= READ_COEF;
       end else begin
@@ -641,9 +807,10 @@ module igz_regs
 
   always_comb begin
     unique case (rd_kind_r)
-      READ_CNT:  rd_data = cnt_rd_data;
-      READ_COEF: rd_data = 32'(ram_q_r);
-      default:   rd_data = rd_local_r;
+      READ_CNT:      rd_data = cnt_rd_data;
+      READ_BEAM_CNT: rd_data = beam_cnt_rd_data;
+      READ_COEF:     rd_data = 32'(ram_q_r);
+      default:       rd_data = rd_local_r;
     endcase
   end
 
@@ -652,8 +819,11 @@ module igz_regs
   initial begin
     a_build :
     assert ((NCHAN % WORD_BITS == 0) && (NCHAN <= NCHAN_LIMIT) && (NDM_MAX <= NDM_LIMIT) &&
-            (NDM_MAX % DM_PER_GROUP == 0))
-    else $fatal(1, "igz_regs: unsupported build NCHAN=%0d NDM_MAX=%0d", NCHAN, NDM_MAX);
+            (NDM_MAX % (DM_PER_GROUP * BEAMS) == 0) && ((BEAMS == 1) || (BEAMS == BEAMS_LIMIT)))
+    else
+      $fatal(
+          1, "igz_regs: unsupported build NCHAN=%0d NDM_MAX=%0d BEAMS=%0d", NCHAN, NDM_MAX, BEAMS
+      );
   end
 
   // verilog_format: off

@@ -3,11 +3,12 @@ module igz_regs_cnt #(
     parameter int unsigned NCNT = 64,
     parameter int unsigned CNT_W = 32,
     parameter logic [NCNT-1:0] USED = '1,  // indices that hold a counter
+    parameter int unsigned INC_W = 1,  // width of one cycle's increment
     localparam int unsigned INDEX_W = $clog2(NCNT)
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic [   NCNT-1:0] i_inc,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic [   NCNT-1:0][INC_W-1:0] i_inc,
     input  logic               i_clear,
     input  logic               i_rd_en,
     input  logic [INDEX_W-1:0] i_rd_index,
@@ -22,18 +23,18 @@ module igz_regs_cnt #(
     if (USED[index]) begin : g_used
       logic [CNT_W-1:0] count_r;
       logic [CNT_W-1:0] count_nxt;
-      logic             full;
+      logic [  CNT_W:0] sum;
 
-      assign full = &count_r;
+      assign sum = {1'b0, count_r} + (CNT_W + 1)'(i_inc[index]);
 
       // A clear meeting an increment keeps the increment
       always_comb begin
         if (i_clear) begin
           count_nxt = CNT_W'(i_inc[index]);
-        end else if (i_inc[index] && !full) begin
-          count_nxt = count_r + 1'b1;
+        end else if (sum[CNT_W]) begin
+          count_nxt = '1;
         end else begin
-          count_nxt = count_r;
+          count_nxt = sum[CNT_W-1:0];
         end
       end
 
@@ -63,8 +64,13 @@ module igz_regs_cnt #(
   assign o_rd_data = rd_data_r;
 
   // Unused indices carry no flops
-  logic unused_inc;
-  assign unused_inc = ^(i_inc & ~USED);
+  logic [NCNT-1:0] inc_unused;
+  logic            unused_inc;
+
+  for (genvar index = 0; index < NCNT; index++) begin : g_inc_unused
+    assign inc_unused[index] = USED[index] ? 1'b0 : ^i_inc[index];
+  end
+  assign unused_inc = ^inc_unused;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -73,19 +79,21 @@ module igz_regs_cnt #(
   logic [NCNT-1:0][CNT_W-1:0] count_all;
 
   function automatic logic counts_follow(logic [NCNT-1:0][CNT_W-1:0] previous,
-                                         logic [NCNT-1:0][CNT_W-1:0] current, logic [NCNT-1:0] inc,
-                                         logic clear);
+                                         logic [NCNT-1:0][CNT_W-1:0] current,
+                                         logic [NCNT-1:0][INC_W-1:0] inc, logic clear);
     logic [CNT_W-1:0] expected;
+    longint unsigned  total;
     counts_follow = 1'b1;
     for (int index = 0; index < NCNT; index++) begin
+      total = longint'(previous[index]) + longint'(inc[index]);
       if (!USED[index]) begin
         expected = '0;
       end else if (clear) begin
         expected = CNT_W'(inc[index]);
-      end else if (inc[index] && !(&previous[index])) begin
-        expected = previous[index] + 1'b1;
+      end else if (total > longint'({CNT_W{1'b1}})) begin
+        expected = '1;
       end else begin
-        expected = previous[index];
+        expected = CNT_W'(total);
       end
       if (current[index] != expected) begin
         counts_follow = 1'b0;

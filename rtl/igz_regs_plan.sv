@@ -4,6 +4,7 @@ module igz_regs_plan
 #(
     parameter int unsigned NCHAN = 256,
     parameter int unsigned NDM_MAX = 1024,
+    parameter int unsigned BEAMS = 1,
     localparam int unsigned RAM_ADDR_W = (NCHAN > 1) ? $clog2(NCHAN) : 1,
     localparam int unsigned MULT_W = DM0_W + 1,  // DM0 + NDM - 1
     localparam int unsigned PROD_W = COEF_W + MULT_W,
@@ -27,7 +28,8 @@ module igz_regs_plan
 
   localparam int unsigned STEP_W = $clog2(MULT_W + 1);
   localparam logic [PROD_W-1:0] ROUND_HALF = PROD_W'(1) << (COEF_FRAC - 1);
-  localparam int unsigned DELAY_LIMIT = DEPTH - DELAY_MARGIN;
+  localparam int unsigned DELAY_LIMIT = DEPTH / BEAMS - DELAY_MARGIN;  // a beam's share of the line
+  localparam int unsigned BEAM_NDM = NDM_MAX / BEAMS;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -158,7 +160,7 @@ module igz_regs_plan
     if ((i_plan.decim < 4'd1) || (i_plan.decim > 4'(DECIM_MAX))) begin
       o_cause = CAUSE_DECIM;
     end else if ((i_plan.ndm[3:0] != '0) || (i_plan.ndm < NDM_W'(DM_PER_GROUP)) ||
-                 (i_plan.ndm > NDM_W'(NDM_MAX))) begin
+                 (i_plan.ndm > NDM_W'(BEAM_NDM))) begin
       o_cause = CAUSE_NDM;
     end else if ((i_plan.norm_shift < 4'd1) || (i_plan.norm_shift > 4'd12)) begin
       o_cause = CAUSE_NORM;

@@ -24,6 +24,8 @@ module igz_snr
   // ==========================================================================
   localparam int unsigned NGROUP = NDM_MAX / DM_PER_GROUP;
   localparam int unsigned GROUP_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
+  localparam int unsigned BEAM_BITS = (BEAMS > 1) ? $clog2(BEAMS) : 0;
+  localparam int unsigned BEAM_NGROUP = NGROUP / BEAMS;  // groups of one beam
   localparam int unsigned POS_W = $clog2(DM_PER_GROUP);
   localparam int unsigned STAT_FRAC = 6;  // Q.6 for mean, deviation and threshold
   localparam int unsigned MEAN_W = BOX_W + STAT_FRAC;
@@ -59,6 +61,16 @@ module igz_snr
   // ==========================================================================
   // BEAT INTAKE
   // ==========================================================================
+  // Group entries of a beam sit in its own block, above the group bits
+  function automatic group_t group_of(dm_t dm, beam_t beam);
+    if (BEAMS > 1) begin
+      group_of = (group_t'(beam) << (GROUP_W - BEAM_BITS)) |
+                 (group_t'(dm >> POS_W) & group_t'(BEAM_NGROUP - 1));
+    end else begin
+      group_of = group_t'(dm >> POS_W);
+    end
+  endfunction
+
   box_beat_t              beat_r;
   logic      [ POS_W-1:0] pos_r;
   logic      [ POS_W-1:0] pos;
@@ -74,7 +86,7 @@ module igz_snr
   assign pos         = i_box.first_dm ? '0 : pos_r;
   assign group_first = (pos == '0);
   assign group_last  = (pos == '1);
-  assign group_in    = group_t'(i_box.dm >> POS_W);
+  assign group_in    = group_of(i_box.dm, i_box.tags.beam);
   assign sweep_start = i_box_valid && i_box.first_dm;
 
   always_ff @(posedge i_clk) begin
@@ -111,17 +123,20 @@ module igz_snr
   logic [     15:0] dev_floor;
   logic [      3:0] snr_rate;
 
-  igz_snr_plan u_plan (
+  igz_snr_plan #(
+      .BEAMS(BEAMS)
+  ) u_plan (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sweep_start(sweep_start),
+      .i_beam       (i_box.tags.beam),
       .i_epoch      (i_box.tags.epoch),
       .i_restart    (i_box.tags.restart),
       .i_time       (i_box.tags.t),
       .i_plan       (i_plan),
       .o_clear      (stats_clear),
       .o_sweep_blank(sweep_blank),
-      .o_blank      (o_blank[0]),
+      .o_blank      (o_blank),
       .o_thr        (snr_thr),
       .o_floor      (dev_floor),
       .o_rate       (snr_rate)
@@ -144,6 +159,7 @@ module igz_snr
 
   igz_snr_stats #(
       .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS),
       .MEAN_W (MEAN_W),
       .DEV_W  (DEV_W),
       .THRS_W (THRS_W),
@@ -163,6 +179,7 @@ module igz_snr
       .i_group_first(group_first),
       .i_group_last (group_last),
       .i_group_in   (group_in),
+      .i_beam       (i_box.tags.beam),
       .i_group      (group_r),
       .i_slot       (slot_r),
       .i_clear      (stats_clear),
@@ -406,10 +423,6 @@ module igz_snr
   );
 
   // ==========================================================================
-  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_blank
-    assign o_blank[b] = 1'b0;
-  end
-
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
@@ -426,6 +439,16 @@ module igz_snr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_box_valid && !group_first) |-> (group_in == group_r))
   else $error("igz_snr: DM %0d left its group early", i_box.dm);
+
+  a_beam_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_box_valid |-> (32'(i_box.tags.beam) < BEAMS) && (32'(i_box.dm) < NDM_MAX / BEAMS))
+  else $error("igz_snr: DM %0d of beam %0d beyond the beam's trials", i_box.dm, i_box.tags.beam);
+
+  a_sweep_one_beam :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_box_valid && !i_box.first_dm) |-> (i_box.tags.beam == beat_r.tags.beam))
+  else $error("igz_snr: beam changed inside a sweep");
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

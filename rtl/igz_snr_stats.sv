@@ -3,6 +3,7 @@ module igz_snr_stats
   import igz_pkg::*;
 #(
     parameter  int unsigned NDM_MAX = 1024,
+    parameter  int unsigned BEAMS   = 1,
     parameter  int unsigned MEAN_W  = 22,
     parameter  int unsigned DEV_W   = 22,
     parameter  int unsigned THRS_W  = 23,
@@ -25,6 +26,9 @@ module igz_snr_stats
     input  logic                                   i_group_first,  // of the arriving beat
     input  logic                                   i_group_last,
     input  logic        [GROUP_W-1:0]              i_group_in,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  beam_t                                  i_beam,         // of the arriving beat
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [GROUP_W-1:0]              i_group,        // of the last beat taken
     input  logic        [ SLOT_W-1:0]              i_slot,         // cycles since that beat
     // PLAN
@@ -82,12 +86,22 @@ module igz_snr_stats
   // ==========================================================================
   // GROUP STATES
   // ==========================================================================
-  age_t group_age_r[NGROUP];
-  run_t group_run_r[NGROUP];
-  age_t age_cur_r;  // state of the group being scored
-  run_t run_cur_r;
-  age_t age_upd;
-  run_t run_upd;
+  localparam int unsigned BEAM_NGROUP = NGROUP / BEAMS;
+
+  age_t             group_age_r[NGROUP];
+  run_t             group_run_r[NGROUP];
+  age_t             age_cur_r;  // state of the group being scored
+  run_t             run_cur_r;
+  age_t             age_upd;
+  run_t             run_upd;
+  logic [NGROUP-1:0] group_clear;  // groups of the sweep's beam
+
+  // A restart clears only the groups of the beam it belongs to
+  always_comb begin
+    for (int unsigned g = 0; g < NGROUP; g++) begin
+      group_clear[g] = sweep_start && i_clear && ((BEAMS == 1) || (g / BEAM_NGROUP == 32'(i_beam)));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,8 +111,10 @@ module igz_snr_stats
       end
     end else if (sweep_start && i_clear) begin
       for (int unsigned g = 0; g < NGROUP; g++) begin
-        group_age_r[g] <= '0;
-        group_run_r[g] <= '0;
+        if (group_clear[g]) begin
+          group_age_r[g] <= '0;
+          group_run_r[g] <= '0;
+        end
       end
     end else if (i_update) begin
       group_age_r[i_group] <= age_upd;

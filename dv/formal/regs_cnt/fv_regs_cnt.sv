@@ -2,11 +2,12 @@ module fv_regs_cnt_check #(
     parameter  int unsigned            NCNT    = 4,
     parameter  int unsigned            CNT_W   = 4,
     parameter  logic        [NCNT-1:0] USED    = '1,
+    parameter  int unsigned            INC_W   = 1,
     localparam int unsigned            INDEX_W = $clog2(NCNT)
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic [   NCNT-1:0] i_inc,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic [   NCNT-1:0][INC_W-1:0] i_inc,
     input logic               i_clear,
     input logic               i_rd_en,
     input logic [INDEX_W-1:0] i_rd_index
@@ -17,7 +18,8 @@ module fv_regs_cnt_check #(
   igz_regs_cnt #(
       .NCNT (NCNT),
       .CNT_W(CNT_W),
-      .USED (USED)
+      .USED (USED),
+      .INC_W(INC_W)
   ) u_cnt (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -33,7 +35,7 @@ module fv_regs_cnt_check #(
   // any value and reset may come at any time.
   logic                        started_r = 1'b0;
   logic                        rst_n_r;
-  logic [ NCNT-1:0]            inc_r;
+  logic [ NCNT-1:0][INC_W-1:0] inc_r;
   logic                        clear_r;
   logic                        rd_en_r;
   logic [CNT_W-1:0]            rd_count_r;  // counter addressed by the read
@@ -56,12 +58,18 @@ module fv_regs_cnt_check #(
     if (USED[index]) begin : g_used
       logic [CNT_W-1:0] count;
       logic [CNT_W-1:0] previous;
+      logic [INC_W-1:0] amount_r;  // increment of the previous cycle
       logic             event_r;
+      logic [  CNT_W:0] total;
+      logic             over;
       logic             run_r;
 
       assign count    = u_cnt.count[index];
       assign previous = count_r[index];
-      assign event_r  = inc_r[index];
+      assign amount_r = inc_r[index];
+      assign event_r  = (amount_r != '0);
+      assign total    = {1'b0, previous} + (CNT_W + 1)'(amount_r);
+      assign over     = total[CNT_W];
       assign run_r    = started_r && rst_n_r;
 
       always_ff @(posedge i_clk) begin
@@ -70,18 +78,19 @@ module fv_regs_cnt_check #(
           a_reset_increment : assert property (rst_n_r || !event_r || (count == '0));
           a_hold : assert property (!run_r || clear_r || event_r || (count == previous));
           a_increment :
-          assert property (!run_r || clear_r || !event_r || (&previous) ||
-                           (count == previous + 1'b1));
-          a_saturate : assert property (!run_r || clear_r || !event_r || !(&previous) || (&count));
+          assert property (!run_r || clear_r || !event_r || over ||
+                           (count == total[CNT_W-1:0]));
+          a_saturate : assert property (!run_r || clear_r || !event_r || !over || (&count));
           a_clear : assert property (!run_r || !clear_r || event_r || (count == '0));
           a_clear_increment :
-          assert property (!run_r || !clear_r || !event_r || (count == CNT_W'(1)));
+          assert property (!run_r || !clear_r || !event_r || (count == CNT_W'(amount_r)));
         end
       end
 
 `ifndef FORMAL
       fv_regs_cnt_sva #(
-          .CNT_W(CNT_W)
+          .CNT_W(CNT_W),
+          .INC_W(INC_W)
       ) u_sva (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
@@ -116,43 +125,48 @@ endmodule
 
 `ifndef FORMAL
 module fv_regs_cnt_sva #(
-    parameter int unsigned CNT_W = 4
+    parameter int unsigned CNT_W = 4,
+    parameter int unsigned INC_W = 1
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic             i_inc,
+    input logic [INC_W-1:0] i_inc,
     input logic             i_clear,
     input logic [CNT_W-1:0] i_count
 );
 
-  logic run;
-  logic full;
+  logic           run;
+  logic           full;
+  logic [CNT_W:0] total;
 
-  assign run  = i_rst_n && !i_clear;
-  assign full = &i_count;
+  assign run   = i_rst_n && !i_clear;
+  assign total = {1'b0, i_count} + (CNT_W + 1)'(i_inc);
+  assign full  = total[CNT_W];
 
   // verilog_format: off
   a_reset_sva :
-  assert property (@(posedge i_clk) !i_rst_n && !i_inc |=> i_count == '0)
+  assert property (@(posedge i_clk) !i_rst_n && (i_inc == '0) |=> i_count == '0)
   else $error("fv_regs_cnt: reset left a counter nonzero");
   a_reset_increment_sva :
-  assert property (@(posedge i_clk) !i_rst_n && i_inc |=> i_count == '0)
+  assert property (@(posedge i_clk) !i_rst_n && (i_inc != '0) |=> i_count == '0)
   else $error("fv_regs_cnt: an event in reset was counted");
   a_hold_sva :
-  assert property (@(posedge i_clk) run && !i_inc |=> i_count == $past(i_count))
+  assert property (@(posedge i_clk) run && (i_inc == '0) |=> i_count == $past(i_count))
   else $error("fv_regs_cnt: a counter moved without an event");
   a_increment_sva :
-  assert property (@(posedge i_clk) run && i_inc && !full |=> i_count == $past(i_count) + 1'b1)
-  else $error("fv_regs_cnt: an event below saturation did not add one");
+  assert property (@(posedge i_clk) run && (i_inc != '0) && !full |=>
+      i_count == $past(total[CNT_W-1:0]))
+  else $error("fv_regs_cnt: an increment below saturation was not added");
   a_saturate_sva :
-  assert property (@(posedge i_clk) run && i_inc && full |=> &i_count)
+  assert property (@(posedge i_clk) run && (i_inc != '0) && full |=> &i_count)
   else $error("fv_regs_cnt: a saturated counter wrapped");
   a_clear_sva :
-  assert property (@(posedge i_clk) i_rst_n && i_clear && !i_inc |=> i_count == '0)
+  assert property (@(posedge i_clk) i_rst_n && i_clear && (i_inc == '0) |=> i_count == '0)
   else $error("fv_regs_cnt: a clear left a counter nonzero");
   a_clear_increment_sva :
-  assert property (@(posedge i_clk) i_rst_n && i_clear && i_inc |=> i_count == CNT_W'(1))
-  else $error("fv_regs_cnt: a clear meeting an event did not leave one");
+  assert property (@(posedge i_clk) i_rst_n && i_clear && (i_inc != '0) |=>
+      i_count == CNT_W'($past(i_inc)))
+  else $error("fv_regs_cnt: a clear meeting an increment did not leave it");
   // verilog_format: on
 
 endmodule
@@ -160,13 +174,15 @@ endmodule
 
 module fv_regs_cnt (
     input logic       i_clk,
-    input logic [1:0] i_rst_n,
+    input logic [2:0] i_rst_n,
     input logic [3:0] i_inc_small,
     input logic [1:0] i_inc_full,
-    input logic [1:0] i_clear,
-    input logic [1:0] i_rd_en,
+    input logic [5:0] i_inc_wide,
+    input logic [2:0] i_clear,
+    input logic [2:0] i_rd_en,
     input logic [1:0] i_rd_index_small,
-    input logic       i_rd_index_full
+    input logic       i_rd_index_full,
+    input logic       i_rd_index_wide
 );
 
   // Index 2 holds no counter
@@ -194,6 +210,21 @@ module fv_regs_cnt (
       .i_clear   (i_clear[1]),
       .i_rd_en   (i_rd_en[1]),
       .i_rd_index(i_rd_index_full)
+  );
+
+  // Increments of up to seven in a cycle, the events of several beams
+  fv_regs_cnt_check #(
+      .NCNT (2),
+      .CNT_W(4),
+      .USED (2'b11),
+      .INC_W(3)
+  ) u_wide (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n[2]),
+      .i_inc     (i_inc_wide),
+      .i_clear   (i_clear[2]),
+      .i_rd_en   (i_rd_en[2]),
+      .i_rd_index(i_rd_index_wide)
   );
 
 endmodule
