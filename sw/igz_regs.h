@@ -229,6 +229,80 @@ enum igz_counter {
     IGZ_CNT_PLAN_REFUSED    = 46
 };
 
+/* FOUR-BEAM BUILD (BUILD[13:12] = 3); define IGZ_BEAMS as 4 to use it.
+   These offsets answer DECERR in the single-beam build. */
+#if defined(IGZ_BEAMS) && (IGZ_BEAMS > 1)
+
+#define IGZ_IRQ_BEAM        0x01Cu
+#define IGZ_BEAM_SEL        0x020u   /* beam shown in DEAD and SKFLAG */
+#define IGZ_BEAM_CNT(b, i)  (0x200u + 0x80u * (uint32_t)(b) + 4u * (uint32_t)(i))
+
+#define IGZ_NUM_BEAMS           4u
+#define IGZ_NUM_BEAM_COUNTERS   32u   /* index space per beam, 17 used */
+
+#define IGZ_BUILD_BEAMS_SHIFT   12u   /* BEAMS - 1 */
+#define IGZ_BUILD_BEAMS_MASK    0x00003000u
+
+/* STATUS.STORM and STATUS.BLANK are the OR of these */
+#define IGZ_STATUS_BEAM_STORM_SHIFT 16u
+#define IGZ_STATUS_BEAM_STORM_MASK  0x000F0000u
+#define IGZ_STATUS_BEAM_BLANK_SHIFT 20u
+#define IGZ_STATUS_BEAM_BLANK_MASK  0x00F00000u
+
+/* Beam of the latest event of each per-beam interrupt source; of two
+   beams in one cycle the lower is kept */
+#define IGZ_IRQ_BEAM_STORM_START_SHIFT      0u
+#define IGZ_IRQ_BEAM_STORM_START_MASK       0x00000003u
+#define IGZ_IRQ_BEAM_STORM_END_SHIFT        2u
+#define IGZ_IRQ_BEAM_STORM_END_MASK         0x0000000Cu
+#define IGZ_IRQ_BEAM_CAND_OVERFLOW_SHIFT    4u
+#define IGZ_IRQ_BEAM_CAND_OVERFLOW_MASK     0x00000030u
+#define IGZ_IRQ_BEAM_RESYNC_SHIFT           6u
+#define IGZ_IRQ_BEAM_RESYNC_MASK            0x000000C0u
+#define IGZ_IRQ_BEAM_CAND_AVAIL_SHIFT       8u
+#define IGZ_IRQ_BEAM_CAND_AVAIL_MASK        0x00000300u
+
+#define IGZ_BEAM_SEL_MASK       0x00000003u
+
+/* Global counters of the four-beam build, zero in the single-beam build */
+#define IGZ_CNT_PKT_BEAM        19u   /* payload beam id of 4 or more */
+#define IGZ_CNT_FE_SLOT_DROP    26u   /* spectra or payloads dropped, beam's input slots full */
+
+/* Per-beam counter indices, read at IGZ_BEAM_CNT(b, i) */
+enum igz_beam_counter {
+    IGZ_BCNT_FE_SPECTRA      = 0,
+    IGZ_BCNT_FE_SHORT        = 1,
+    IGZ_BCNT_FE_LONG         = 2,
+    IGZ_BCNT_FE_LATE         = 3,
+    IGZ_BCNT_FE_GAP_FILL     = 4,
+    IGZ_BCNT_FE_TIMEOUT_FILL = 5,
+    IGZ_BCNT_FE_RESYNC       = 6,
+    IGZ_BCNT_FE_STRAY        = 7,
+    IGZ_BCNT_FE_SLOT_DROP    = 8,
+    IGZ_BCNT_CL_CLUSTERS     = 16,
+    IGZ_BCNT_CL_TRIGGERS     = 17,
+    IGZ_BCNT_CL_RECORDS      = 18,
+    IGZ_BCNT_CL_TRUNCATED    = 19,
+    IGZ_BCNT_CL_QUEUE_DROP   = 20,
+    IGZ_BCNT_CL_FIFO_DROP    = 21,
+    IGZ_BCNT_CL_STORMS       = 22,
+    IGZ_BCNT_CL_STORM_HITS   = 23
+};
+
+/* Candidate record beat 0 carries the beam in bits 62:61 */
+#define IGZ_REC0_BEAM_SHIFT     61u
+#define IGZ_REC0_BEAM_MASK      0x6000000000000000ull
+
+/* UDP payload header byte 5 selects the beam; an id of 4 or more is
+   dropped and counted in IGZ_CNT_PKT_BEAM */
+#define IGZ_PAYLOAD_BEAM_ID_BYTE 5u
+
+/* Limits checked on APPLY: NDM up to NDM_MAX / 4, largest delay + 8 up to
+   2048 / 4 */
+#define IGZ_BEAM_DELAY_LINE     (IGZ_DELAY_LINE / IGZ_NUM_BEAMS)
+
+#endif /* IGZ_BEAMS */
+
 /* HELPERS */
 #define IGZ_FIELD_GET(reg, name)  (((reg) & name##_MASK) >> name##_SHIFT)
 #define IGZ_FIELD_PREP(name, val) (((uint32_t)(val) << name##_SHIFT) & name##_MASK)
