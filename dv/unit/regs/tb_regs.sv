@@ -1,4 +1,4 @@
-// Register block testbench, run on the test and full builds in turn.
+// Register block testbench, run on the test, full and four-beam builds in turn.
 module tb_regs;
 
   localparam int unsigned CYCLE_LIMIT = 400_000;
@@ -20,8 +20,11 @@ module tb_regs;
   logic start_full;
   logic done_test;
   logic done_full;
+  logic start_beams;
+  logic done_beams;
   int   errors_test;
   int   errors_full;
+  int   errors_beams;
 
   tb_regs_env #(
       .NCHAN  (32),
@@ -41,6 +44,13 @@ module tb_regs;
       .i_start (start_full),
       .o_done  (done_full),
       .o_errors(errors_full)
+  );
+
+  tb_regs_beams u_beams (
+      .i_clk   (clk),
+      .i_start (start_beams),
+      .o_done  (done_beams),
+      .o_errors(errors_beams)
   );
 
   // NARROW COUNTERS
@@ -134,6 +144,7 @@ module tb_regs;
   initial begin
     start_test = 1'b0;
     start_full = 1'b0;
+    start_beams = 1'b0;
     repeat (2) @(posedge clk);
     start_test <= 1'b1;
     wait (done_test);
@@ -141,13 +152,17 @@ module tb_regs;
     start_full <= 1'b1;
     wait (done_full);
     @(posedge clk);
+    start_beams <= 1'b1;
+    wait (done_beams);
+    @(posedge clk);
     narrow_counters();
-    if (errors_test + errors_full + cnt_errors == 0) begin
+    if (errors_test + errors_full + errors_beams + cnt_errors == 0) begin
       $display("PASS");
       $finish;
     end else begin
-      $fatal(1, "tb_regs: errors in the test build %0d, full build %0d, narrow counters %0d",
-             errors_test, errors_full, cnt_errors);
+      $fatal(1,
+             "tb_regs: errors in the test build %0d, full build %0d, four-beam build %0d, narrow counters %0d",
+             errors_test, errors_full, errors_beams, cnt_errors);
     end
   end
 

@@ -46,9 +46,13 @@ package snr_ref_pkg;
     bit     known;
   } entry_t;
 
+  // Rows and groups of beam b sit in block b of the history and the stats
   class snr_model;
     int ndm_max;
     int ngroup;
+    int beams;
+    int beam_ndm;
+    int beam_ngroup;
 
     // Boxcar history, oldest first, with a flag for contents the model cannot know
     longint hist[][HIST];
@@ -78,12 +82,14 @@ package snr_ref_pkg;
     bit acc_known;
     int pos;
 
-    // Plan and blanking
+    // Plan and blanking, the phase of each beam
     bit started;
     bit epoch;
-    phase_e phase;
-    int warm_left;
-    longint restart_t;
+    bit due[];
+    phase_e phase[];
+    int warm_left[];
+    longint restart_t[];
+    bit blank[];
     longint thr;
     int warm;
     longint floor_dev;
@@ -111,9 +117,17 @@ package snr_ref_pkg;
     int held_below_cap;
     int max_rate_seen;
 
-    function new(int ndm_max);
+    function new(int ndm_max, int beams = 1);
       this.ndm_max = ndm_max;
+      this.beams = beams;
       ngroup = ndm_max / 16;
+      beam_ndm = ndm_max / beams;
+      beam_ngroup = ngroup / beams;
+      due = new[beams];
+      phase = new[beams];
+      warm_left = new[beams];
+      restart_t = new[beams];
+      blank = new[beams];
       hist = new[ndm_max];
       hist_known = new[ndm_max];
       mean_x = new[ngroup];
@@ -138,8 +152,12 @@ package snr_ref_pkg;
       end
       started = 0;
       epoch = 0;
-      phase = STALE;
-      warm_left = 0;
+      for (int b = 0; b < beams; b++) begin
+        due[b] = 1;
+        phase[b] = STALE;
+        warm_left[b] = 0;
+        blank[b] = 1;
+      end
       pos = 0;
       sweep_blanked = 1;
       out_q.delete();
@@ -260,20 +278,23 @@ package snr_ref_pkg;
     function bit beat(box_beat_t in_beat, plan_t plan, longint samples[LANES],
                       output longint b[LANES][WIDTHS]);
       bit        known;
-      int        dm = int'(in_beat.dm);
-      int        g = dm >> 4;
       tags_t     tags = in_beat.tags;
+      int        beam = int'(tags.beam);
+      int        dm = int'(in_beat.dm);
+      int        row = beam * beam_ndm + dm;
+      int        g = beam * beam_ngroup + (dm >> 4);
       out_item_t item;
       bit        best_valid            [LANES];
       int        best_width            [LANES];
       longint    best_snr              [LANES];
 
-      known = boxcars(dm, samples, b);
+      known = boxcars(row, samples, b);
 
       // Sweep start and blanking
       if (in_beat.first_dm) begin
+        // A plan switch restarts every beam, each at its own next sweep
         bit new_epoch = !started || (tags.epoch != epoch);
-        bit restart = new_epoch || tags.restart;
+        bit restart;
         bit clear = 0;
         if (new_epoch) begin
           thr       = plan.snr_thr;
@@ -281,23 +302,28 @@ package snr_ref_pkg;
           floor_dev = longint'(plan.snr_floor) * 64;
           rate      = plan.snr_rate;
           max_delay = plan.max_delay;
+          for (int i = 0; i < beams; i++) due[i] = 1;
         end
-        started = 1;
-        epoch   = tags.epoch;
+        restart   = due[beam] || tags.restart;
+        due[beam] = 0;
+        started   = 1;
+        epoch     = tags.epoch;
         if (restart) begin
-          restart_t = tags.t;
-          phase     = STALE;
-          clear     = 1;
-        end else if (phase == STALE && ((tags.t - restart_t) & 32'hffff_ffff) >= max_delay + 16) begin
-          phase     = WARM;
-          warm_left = warm;
-          clear     = 1;
+          restart_t[beam] = tags.t;
+          phase[beam]     = STALE;
+          clear           = 1;
+        end else if (phase[beam] == STALE &&
+                     ((tags.t - restart_t[beam]) & 32'hffff_ffff) >= max_delay + 16) begin
+          phase[beam]     = WARM;
+          warm_left[beam] = warm;
+          clear           = 1;
         end
-        if (phase == WARM && warm_left == 0) phase = LIVE;
-        sweep_blanked = (phase != LIVE);
-        if (phase == WARM) warm_left--;
+        if (phase[beam] == WARM && warm_left[beam] == 0) phase[beam] = LIVE;
+        sweep_blanked = (phase[beam] != LIVE);
+        blank[beam] = sweep_blanked;
+        if (phase[beam] == WARM) warm_left[beam]--;
         if (clear) begin
-          for (int i = 0; i < ngroup; i++) begin
+          for (int i = beam * beam_ngroup; i < (beam + 1) * beam_ngroup; i++) begin
             age[i] = 0;
             run[i] = 0;
           end

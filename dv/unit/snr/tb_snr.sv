@@ -55,6 +55,15 @@ module tb_snr;
       .o_ev         (ev)
   );
 
+  // Four-beam build, run alongside
+  bit beams_done;
+  int beams_errors;
+
+  tb_snr_beams u_beams (
+      .o_done  (beams_done),
+      .o_errors(beams_errors)
+  );
+
   // ==========================================================================
   // WATCHDOG AND SCOREBOARD STATE
   // ==========================================================================
@@ -591,6 +600,8 @@ module tb_snr;
   end
 
   task automatic finish_test();
+    wait (beams_done);
+    if (beams_errors != 0) fail($sformatf("%0d errors in the four-beam build", beams_errors));
     if (model.out_q.size() != 0) fail($sformatf("%0d outputs never came", model.out_q.size()));
     if (box_q.size() != 0) fail($sformatf("%0d box beats never came", box_q.size()));
     if (model.unknown_live) fail("model: a live hit depended on unknown data");
