@@ -3,7 +3,7 @@ module igz_box
   import igz_pkg::*;
 #(
     parameter int unsigned NDM_MAX = 1024,
-    parameter int unsigned BEAMS = 1
+    parameter int unsigned BEAMS   = 1
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -92,10 +92,13 @@ module igz_box
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read on arrival, write back two cycles later from the registered row
-  assign ram_en   = i_dd_valid || valid_s2_r;
-  assign ram_we   = valid_s2_r;
-  assign ram_addr = valid_s2_r ? row_of(beat_s2_r.dm, beat_s2_r.tags.beam) :
-                                 row_of(i_dd.dm, i_dd.tags.beam);
+  assign ram_en = i_dd_valid || valid_s2_r;
+  assign ram_we = valid_s2_r;
+  assign ram_addr = valid_s2_r ? row_of(
+      beat_s2_r.dm, beat_s2_r.tags.beam
+  ) : row_of(
+      i_dd.dm, i_dd.tags.beam
+  );
 
   igz_ram_1p #(
       .DEPTH(NDM_MAX),

@@ -6,54 +6,54 @@ module igz_regs
     parameter int unsigned BEAMS   = 1,
     parameter int unsigned NDM_MAX = 1024
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // AXI4-LITE
-    input  logic                 i_axil_awvalid,
-    output logic                 o_axil_awready,
-    input  addr_t                i_axil_awaddr,
-    input  logic     [      2:0] i_axil_awprot,
-    input  logic                 i_axil_wvalid,
-    output logic                 o_axil_wready,
-    input  logic     [     31:0] i_axil_wdata,
-    input  logic     [      3:0] i_axil_wstrb,
-    output logic                 o_axil_bvalid,
-    input  logic                 i_axil_bready,
-    output logic     [      1:0] o_axil_bresp,
-    input  logic                 i_axil_arvalid,
-    output logic                 o_axil_arready,
-    input  addr_t                i_axil_araddr,
-    input  logic     [      2:0] i_axil_arprot,
-    output logic                 o_axil_rvalid,
-    input  logic                 i_axil_rready,
-    output logic     [     31:0] o_axil_rdata,
-    output logic     [      1:0] o_axil_rresp,
-    output logic                 o_irq,
+    input  logic                            i_axil_awvalid,
+    output logic                            o_axil_awready,
+    input  addr_t                           i_axil_awaddr,
+    input  logic     [      2:0]            i_axil_awprot,
+    input  logic                            i_axil_wvalid,
+    output logic                            o_axil_wready,
+    input  logic     [     31:0]            i_axil_wdata,
+    input  logic     [      3:0]            i_axil_wstrb,
+    output logic                            o_axil_bvalid,
+    input  logic                            i_axil_bready,
+    output logic     [      1:0]            o_axil_bresp,
+    input  logic                            i_axil_arvalid,
+    output logic                            o_axil_arready,
+    input  addr_t                           i_axil_araddr,
+    input  logic     [      2:0]            i_axil_arprot,
+    output logic                            o_axil_rvalid,
+    input  logic                            i_axil_rready,
+    output logic     [     31:0]            o_axil_rdata,
+    output logic     [      1:0]            o_axil_rresp,
+    output logic                            o_irq,
     // PLAN
-    output plan_t                o_plan,
-    output logic     [NCHAN-1:0] o_mask,
-    output fe_cfg_t              o_fe_cfg,
-    output logic                 o_plan_pending,
-    output logic                 o_plan_active,
-    input  logic                 i_plan_taken,
-    input  logic                 i_plan_done,
+    output plan_t                           o_plan,
+    output logic     [NCHAN-1:0]            o_mask,
+    output fe_cfg_t                         o_fe_cfg,
+    output logic                            o_plan_pending,
+    output logic                            o_plan_active,
+    input  logic                            i_plan_taken,
+    input  logic                            i_plan_done,
     // COEF READ PORT
-    input  logic                 i_coef_rd_en,
-    input  chan_t                i_coef_rd_addr,
-    output coef_t                o_coef_rd_data,
+    input  logic                            i_coef_rd_en,
+    input  chan_t                           i_coef_rd_addr,
+    output coef_t                           o_coef_rd_data,
     // EVENTS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_ev_t   [BEAMS-1:0] i_fe_ev,  // slot_drop only at BEAMS > 1
-    input  pkt_ev_t              i_pkt_ev,
-    input  norm_ev_t             i_norm_ev,
-    input  rfi_ev_t              i_rfi_ev,
-    input  dd_ev_t               i_dd_ev,
-    input  snr_ev_t              i_snr_ev,
-    input  clus_ev_t [BEAMS-1:0] i_clus_ev,
+    input  fe_ev_t   [BEAMS-1:0]            i_fe_ev,         // slot_drop only at BEAMS > 1
+    input  pkt_ev_t                         i_pkt_ev,
+    input  norm_ev_t                        i_norm_ev,
+    input  rfi_ev_t                         i_rfi_ev,
+    input  dd_ev_t                          i_dd_ev,
+    input  snr_ev_t                         i_snr_ev,
+    input  clus_ev_t [BEAMS-1:0]            i_clus_ev,
     input  logic     [BEAMS-1:0][NCHAN-1:0] i_dead,
     input  logic     [BEAMS-1:0][NCHAN-1:0] i_sk_flags,
-    input  logic     [BEAMS-1:0] i_storm,
-    input  logic     [BEAMS-1:0] i_blank
+    input  logic     [BEAMS-1:0]            i_storm,
+    input  logic     [BEAMS-1:0]            i_blank
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -459,12 +459,12 @@ module igz_regs
   // ==========================================================================
   // COUNTERS
   // ==========================================================================
-  logic [     NCNT-1:0][INC_W-1:0] cnt_inc;
-  logic                            cnt_rd_en;
-  logic [    CNT_W-1:0]            cnt_rd_data;
-  logic                            cnt_clear;
-  logic                            beam_cnt_rd_en;
-  logic [    CNT_W-1:0]            beam_cnt_rd_data;
+  logic [ NCNT-1:0][INC_W-1:0] cnt_inc;
+  logic                        cnt_rd_en;
+  logic [CNT_W-1:0]            cnt_rd_data;
+  logic                        cnt_clear;
+  logic                        beam_cnt_rd_en;
+  logic [CNT_W-1:0]            beam_cnt_rd_data;
 
   assign cnt_clear = wr_effect && wr_cnt_clear;
 
@@ -473,25 +473,23 @@ module igz_regs
     cnt_inc = '0;
 
     for (int b = 0; b < BEAMS; b++) begin
-      cnt_inc[CNT_FE_SPECTRA]      = cnt_inc[CNT_FE_SPECTRA] + INC_W'(i_fe_ev[b].spectra);
-      cnt_inc[CNT_FE_SHORT]        = cnt_inc[CNT_FE_SHORT] + INC_W'(i_fe_ev[b].short_spec);
-      cnt_inc[CNT_FE_LONG]         = cnt_inc[CNT_FE_LONG] + INC_W'(i_fe_ev[b].long_spec);
-      cnt_inc[CNT_FE_LATE]         = cnt_inc[CNT_FE_LATE] + INC_W'(i_fe_ev[b].late);
-      cnt_inc[CNT_FE_GAP_FILL]     = cnt_inc[CNT_FE_GAP_FILL] + INC_W'(i_fe_ev[b].gap_fill);
-      cnt_inc[CNT_FE_TIMEOUT_FILL] = cnt_inc[CNT_FE_TIMEOUT_FILL] +
-                                     INC_W'(i_fe_ev[b].timeout_fill);
-      cnt_inc[CNT_FE_RESYNC]       = cnt_inc[CNT_FE_RESYNC] + INC_W'(i_fe_ev[b].resync);
-      cnt_inc[CNT_FE_STRAY]        = cnt_inc[CNT_FE_STRAY] + INC_W'(i_fe_ev[b].stray);
+      cnt_inc[CNT_FE_SPECTRA] = cnt_inc[CNT_FE_SPECTRA] + INC_W'(i_fe_ev[b].spectra);
+      cnt_inc[CNT_FE_SHORT] = cnt_inc[CNT_FE_SHORT] + INC_W'(i_fe_ev[b].short_spec);
+      cnt_inc[CNT_FE_LONG] = cnt_inc[CNT_FE_LONG] + INC_W'(i_fe_ev[b].long_spec);
+      cnt_inc[CNT_FE_LATE] = cnt_inc[CNT_FE_LATE] + INC_W'(i_fe_ev[b].late);
+      cnt_inc[CNT_FE_GAP_FILL] = cnt_inc[CNT_FE_GAP_FILL] + INC_W'(i_fe_ev[b].gap_fill);
+      cnt_inc[CNT_FE_TIMEOUT_FILL] = cnt_inc[CNT_FE_TIMEOUT_FILL] + INC_W'(i_fe_ev[b].timeout_fill);
+      cnt_inc[CNT_FE_RESYNC] = cnt_inc[CNT_FE_RESYNC] + INC_W'(i_fe_ev[b].resync);
+      cnt_inc[CNT_FE_STRAY] = cnt_inc[CNT_FE_STRAY] + INC_W'(i_fe_ev[b].stray);
 
-      cnt_inc[CNT_CL_CLUSTERS]     = cnt_inc[CNT_CL_CLUSTERS] + INC_W'(i_clus_ev[b].cluster);
-      cnt_inc[CNT_CL_TRIGGERS]     = cnt_inc[CNT_CL_TRIGGERS] + INC_W'(i_clus_ev[b].trigger);
-      cnt_inc[CNT_CL_RECORDS]      = cnt_inc[CNT_CL_RECORDS] + INC_W'(i_clus_ev[b].record);
-      cnt_inc[CNT_CL_TRUNCATED]    = cnt_inc[CNT_CL_TRUNCATED] + INC_W'(i_clus_ev[b].truncated);
-      cnt_inc[CNT_CL_QUEUE_DROP]   = cnt_inc[CNT_CL_QUEUE_DROP] +
-                                     INC_W'(i_clus_ev[b].queue_drop);
-      cnt_inc[CNT_CL_FIFO_DROP]    = cnt_inc[CNT_CL_FIFO_DROP] + INC_W'(i_clus_ev[b].fifo_drop);
-      cnt_inc[CNT_CL_STORMS]       = cnt_inc[CNT_CL_STORMS] + INC_W'(i_clus_ev[b].storm);
-      cnt_inc[CNT_CL_STORM_HITS]   = cnt_inc[CNT_CL_STORM_HITS] + INC_W'(i_clus_ev[b].storm_hit);
+      cnt_inc[CNT_CL_CLUSTERS] = cnt_inc[CNT_CL_CLUSTERS] + INC_W'(i_clus_ev[b].cluster);
+      cnt_inc[CNT_CL_TRIGGERS] = cnt_inc[CNT_CL_TRIGGERS] + INC_W'(i_clus_ev[b].trigger);
+      cnt_inc[CNT_CL_RECORDS] = cnt_inc[CNT_CL_RECORDS] + INC_W'(i_clus_ev[b].record);
+      cnt_inc[CNT_CL_TRUNCATED] = cnt_inc[CNT_CL_TRUNCATED] + INC_W'(i_clus_ev[b].truncated);
+      cnt_inc[CNT_CL_QUEUE_DROP] = cnt_inc[CNT_CL_QUEUE_DROP] + INC_W'(i_clus_ev[b].queue_drop);
+      cnt_inc[CNT_CL_FIFO_DROP] = cnt_inc[CNT_CL_FIFO_DROP] + INC_W'(i_clus_ev[b].fifo_drop);
+      cnt_inc[CNT_CL_STORMS] = cnt_inc[CNT_CL_STORMS] + INC_W'(i_clus_ev[b].storm);
+      cnt_inc[CNT_CL_STORM_HITS] = cnt_inc[CNT_CL_STORM_HITS] + INC_W'(i_clus_ev[b].storm_hit);
 
       if (BEAMS > 1) begin
         cnt_inc[CNT_FE_SLOT_DROP] = cnt_inc[CNT_FE_SLOT_DROP] + INC_W'(i_fe_ev[b].slot_drop);
@@ -596,7 +594,7 @@ module igz_regs
   // ==========================================================================
   // INTERRUPT
   // ==========================================================================
-  logic [NIRQ-1:0] irq_wr_bits;
+  logic [ NIRQ-1:0] irq_wr_bits;
   logic [BEAMS-1:0] beam_storm_start;
   logic [BEAMS-1:0] beam_storm_end;
   logic [BEAMS-1:0] beam_cand_overflow;

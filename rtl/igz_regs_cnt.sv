@@ -9,10 +9,10 @@ module igz_regs_cnt #(
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic [   NCNT-1:0][INC_W-1:0] i_inc,
-    input  logic               i_clear,
-    input  logic               i_rd_en,
-    input  logic [INDEX_W-1:0] i_rd_index,
-    output logic [  CNT_W-1:0] o_rd_data
+    input  logic                          i_clear,
+    input  logic                          i_rd_en,
+    input  logic [INDEX_W-1:0]            i_rd_index,
+    output logic [  CNT_W-1:0]            o_rd_data
 );
 
   logic [CNT_W-1:0] count[NCNT];
@@ -82,7 +82,7 @@ module igz_regs_cnt #(
                                          logic [NCNT-1:0][CNT_W-1:0] current,
                                          logic [NCNT-1:0][INC_W-1:0] inc, logic clear);
     logic [CNT_W-1:0] expected;
-    longint unsigned  total;
+    longint unsigned total;
     counts_follow = 1'b1;
     for (int index = 0; index < NCNT; index++) begin
       total = longint'(previous[index]) + longint'(inc[index]);

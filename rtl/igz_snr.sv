@@ -3,20 +3,20 @@ module igz_snr
   import igz_pkg::*;
 #(
     parameter int unsigned NDM_MAX = 1024,
-    parameter int unsigned BEAMS = 1
+    parameter int unsigned BEAMS   = 1
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_box_valid,
-    input  box_beat_t i_box,
-    input  plan_t     i_plan,
-    output logic      o_ready,
-    output logic      o_hit_valid,
-    output hit_t      o_hit,
-    output logic      o_batch_valid,
-    output batch_ev_t o_batch,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_box_valid,
+    input  box_beat_t             i_box,
+    input  plan_t                 i_plan,
+    output logic                  o_ready,
+    output logic                  o_hit_valid,
+    output hit_t                  o_hit,
+    output logic                  o_batch_valid,
+    output batch_ev_t             o_batch,
     output logic      [BEAMS-1:0] o_blank,
-    output snr_ev_t   o_ev
+    output snr_ev_t               o_ev
 );
 
   // ==========================================================================

@@ -4,22 +4,22 @@ module igz_snr_plan
 #(
     parameter int unsigned BEAMS = 1
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_sweep_start,  // first beat of a sweep
-    input  beam_t                         i_beam,
-    input  logic                          i_epoch,
-    input  logic                          i_restart,
-    input  time_t                         i_time,         // batch time of lane 0
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_sweep_start,  // first beat of a sweep
+    input  beam_t             i_beam,
+    input  logic              i_epoch,
+    input  logic              i_restart,
+    input  time_t             i_time,         // batch time of lane 0
     /* verilator lint_off UNUSEDSIGNAL */
-    input  plan_t                         i_plan,         // only the S/N fields and max_delay are used
+    input  plan_t             i_plan,         // only the S/N fields and max_delay are used
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          o_clear,        // restart the beam's statistics
-    output logic                          o_sweep_blank,
-    output logic              [BEAMS-1:0] o_blank,
-    output logic              [SNR_W-1:0] o_thr,
-    output logic              [     15:0] o_floor,
-    output logic              [      3:0] o_rate
+    output logic              o_clear,        // restart the beam's statistics
+    output logic              o_sweep_blank,
+    output logic  [BEAMS-1:0] o_blank,
+    output logic  [SNR_W-1:0] o_thr,
+    output logic  [     15:0] o_floor,
+    output logic  [      3:0] o_rate
 );
 
   // ==========================================================================
@@ -39,32 +39,32 @@ module igz_snr_plan
   // restarts when it comes back.
   localparam int unsigned BEAM_IDX_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
 
-  logic                      started_r;
-  logic                      epoch_r;
-  logic   [     BEAMS-1:0]   due_r;
-  logic   [     BEAMS-1:0]   due_nxt;
-  phase_e                    phase_r      [BEAMS];
-  logic   [           7:0]   warm_left_r  [BEAMS];
-  time_t                     restart_t_r  [BEAMS];
-  phase_e                    phase_cur;
-  logic   [           7:0]   warm_left_cur;
-  time_t                     restart_t_cur;
-  phase_e                    phase_nxt;
-  logic   [           7:0]   warm_left_nxt;
-  logic   [BEAM_IDX_W-1:0]   beam;
-  logic   [SNR_W-1:0]        thr_r;
-  logic   [      7:0]        warm_r;
-  logic   [     15:0]        floor_r;
-  logic   [      3:0]        rate_r;
-  logic   [DELAY_W:0]        stale_len_r;
-  logic                      new_epoch;
-  logic                      restart;
-  logic                      stale_done;
-  logic                      stats_clear;
-  logic                      blanked;
-  logic                      sweep_blank_r;
-  logic   [     BEAMS-1:0]   blank_r;
-  time_t                     since_restart;
+  logic                    started_r;
+  logic                    epoch_r;
+  logic   [     BEAMS-1:0] due_r;
+  logic   [     BEAMS-1:0] due_nxt;
+  phase_e                  phase_r       [BEAMS];
+  logic   [           7:0] warm_left_r   [BEAMS];
+  time_t                   restart_t_r   [BEAMS];
+  phase_e                  phase_cur;
+  logic   [           7:0] warm_left_cur;
+  time_t                   restart_t_cur;
+  phase_e                  phase_nxt;
+  logic   [           7:0] warm_left_nxt;
+  logic   [BEAM_IDX_W-1:0] beam;
+  logic   [     SNR_W-1:0] thr_r;
+  logic   [           7:0] warm_r;
+  logic   [          15:0] floor_r;
+  logic   [           3:0] rate_r;
+  logic   [     DELAY_W:0] stale_len_r;
+  logic                    new_epoch;
+  logic                    restart;
+  logic                    stale_done;
+  logic                    stats_clear;
+  logic                    blanked;
+  logic                    sweep_blank_r;
+  logic   [     BEAMS-1:0] blank_r;
+  time_t                   since_restart;
 
   assign beam          = (BEAMS > 1) ? BEAM_IDX_W'(i_beam) : '0;
   assign phase_cur     = phase_r[beam];
@@ -72,7 +72,8 @@ module igz_snr_plan
   assign restart_t_cur = restart_t_r[beam];
 
   assign new_epoch     = !started_r || (i_epoch != epoch_r);
-  assign restart       = new_epoch || due_r[beam] || i_restart;
+  // A single beam is due only before its first sweep, which is a new epoch anyway
+  assign restart       = new_epoch || ((BEAMS > 1) && due_r[beam]) || i_restart;
   assign since_restart = i_time - restart_t_cur;
   assign stale_done    = (phase_cur == PH_STALE) && (since_restart >= TIME_W'(stale_len_r));
 

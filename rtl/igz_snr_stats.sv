@@ -88,12 +88,12 @@ module igz_snr_stats
   // ==========================================================================
   localparam int unsigned BEAM_NGROUP = NGROUP / BEAMS;
 
-  age_t             group_age_r[NGROUP];
-  run_t             group_run_r[NGROUP];
-  age_t             age_cur_r;  // state of the group being scored
-  run_t             run_cur_r;
-  age_t             age_upd;
-  run_t             run_upd;
+  age_t              group_age_r                                   [NGROUP];
+  run_t              group_run_r                                   [NGROUP];
+  age_t              age_cur_r;  // state of the group being scored
+  run_t              run_cur_r;
+  age_t              age_upd;
+  run_t              run_upd;
   logic [NGROUP-1:0] group_clear;  // groups of the sweep's beam
 
   // A restart clears only the groups of the beam it belongs to

@@ -242,6 +242,8 @@ enum igz_counter {
 
 #define IGZ_BUILD_BEAMS_SHIFT   12u   /* BEAMS - 1 */
 #define IGZ_BUILD_BEAMS_MASK    0x00003000u
+#undef  IGZ_BUILD_NCHAN_MASK          /* NCHAN keeps bits 11:0 beside the beam count */
+#define IGZ_BUILD_NCHAN_MASK    0x00000FFFu
 
 /* STATUS.STORM and STATUS.BLANK are the OR of these */
 #define IGZ_STATUS_BEAM_STORM_SHIFT 16u

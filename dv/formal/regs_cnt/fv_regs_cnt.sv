@@ -8,9 +8,9 @@ module fv_regs_cnt_check #(
     input logic                          i_clk,
     input logic                          i_rst_n,
     input logic [   NCNT-1:0][INC_W-1:0] i_inc,
-    input logic               i_clear,
-    input logic               i_rd_en,
-    input logic [INDEX_W-1:0] i_rd_index
+    input logic                          i_clear,
+    input logic                          i_rd_en,
+    input logic [INDEX_W-1:0]            i_rd_index
 );
 
   logic [CNT_W-1:0] rd_data;
@@ -78,8 +78,7 @@ module fv_regs_cnt_check #(
           a_reset_increment : assert property (rst_n_r || !event_r || (count == '0));
           a_hold : assert property (!run_r || clear_r || event_r || (count == previous));
           a_increment :
-          assert property (!run_r || clear_r || !event_r || over ||
-                           (count == total[CNT_W-1:0]));
+          assert property (!run_r || clear_r || !event_r || over || (count == total[CNT_W-1:0]));
           a_saturate : assert property (!run_r || clear_r || !event_r || !over || (&count));
           a_clear : assert property (!run_r || !clear_r || event_r || (count == '0));
           a_clear_increment :

@@ -142,8 +142,8 @@ module tb_regs;
   endtask
 
   initial begin
-    start_test = 1'b0;
-    start_full = 1'b0;
+    start_test  = 1'b0;
+    start_full  = 1'b0;
     start_beams = 1'b0;
     repeat (2) @(posedge clk);
     start_test <= 1'b1;
@@ -160,9 +160,10 @@ module tb_regs;
       $display("PASS");
       $finish;
     end else begin
-      $fatal(1,
-             "tb_regs: errors in the test build %0d, full build %0d, four-beam build %0d, narrow counters %0d",
-             errors_test, errors_full, errors_beams, cnt_errors);
+      $fatal(
+          1,
+          "tb_regs: errors in the test build %0d, full build %0d, four-beam build %0d, narrow counters %0d",
+          errors_test, errors_full, errors_beams, cnt_errors);
     end
   end
 

@@ -52,42 +52,42 @@ module tb_regs_beams
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                                 rst_n;
-  logic                                 awvalid;
-  logic                                 awready;
-  logic     [     11:0]                 awaddr;
-  logic     [      2:0]                 awprot;
-  logic                                 wvalid;
-  logic                                 wready;
-  logic     [     31:0]                 wdata;
-  logic     [      3:0]                 wstrb;
-  logic                                 bvalid;
-  logic                                 bready;
-  logic     [      1:0]                 bresp;
-  logic                                 arvalid;
-  logic                                 arready;
-  logic     [     11:0]                 araddr;
-  logic     [      2:0]                 arprot;
-  logic                                 rvalid;
-  logic                                 rready;
-  logic     [     31:0]                 rdata;
-  logic     [      1:0]                 rresp;
-  logic                                 irq;
-  plan_t                                plan;
-  logic     [NCHAN-1:0]                 mask;
-  fe_cfg_t                              fe_cfg;
-  logic                                 plan_pending;
-  logic                                 plan_active;
-  logic                                 plan_taken;
-  logic                                 plan_done;
-  coef_t                                coef_rd_data;
-  fe_ev_t   [BEAMS-1:0]                 fe_ev;
-  pkt_ev_t                              pkt_ev;
-  clus_ev_t [BEAMS-1:0]                 clus_ev;
-  logic     [BEAMS-1:0][     NCHAN-1:0] dead;
-  logic     [BEAMS-1:0][     NCHAN-1:0] sk_flags;
-  logic     [BEAMS-1:0]                 storm;
-  logic     [BEAMS-1:0]                 blank;
+  logic                            rst_n;
+  logic                            awvalid;
+  logic                            awready;
+  logic     [     11:0]            awaddr;
+  logic     [      2:0]            awprot;
+  logic                            wvalid;
+  logic                            wready;
+  logic     [     31:0]            wdata;
+  logic     [      3:0]            wstrb;
+  logic                            bvalid;
+  logic                            bready;
+  logic     [      1:0]            bresp;
+  logic                            arvalid;
+  logic                            arready;
+  logic     [     11:0]            araddr;
+  logic     [      2:0]            arprot;
+  logic                            rvalid;
+  logic                            rready;
+  logic     [     31:0]            rdata;
+  logic     [      1:0]            rresp;
+  logic                            irq;
+  plan_t                           plan;
+  logic     [NCHAN-1:0]            mask;
+  fe_cfg_t                         fe_cfg;
+  logic                            plan_pending;
+  logic                            plan_active;
+  logic                            plan_taken;
+  logic                            plan_done;
+  coef_t                           coef_rd_data;
+  fe_ev_t   [BEAMS-1:0]            fe_ev;
+  pkt_ev_t                         pkt_ev;
+  clus_ev_t [BEAMS-1:0]            clus_ev;
+  logic     [BEAMS-1:0][NCHAN-1:0] dead;
+  logic     [BEAMS-1:0][NCHAN-1:0] sk_flags;
+  logic     [BEAMS-1:0]            storm;
+  logic     [BEAMS-1:0]            blank;
 
   igz_regs #(
       .NCHAN  (NCHAN),
@@ -304,10 +304,10 @@ module tb_regs_beams
   endtask
 
   task automatic test_counters();
-    logic [31:0] value;
-    logic [31:0] value_before;
-    logic [ 1:0] resp;
-    longint      start;
+    logic   [31:0] value;
+    logic   [31:0] value_before;
+    logic   [ 1:0] resp;
+    longint        start;
     test_name = "per-beam counters";
     wr(A_CTRL, 32'h2);
     model_clear();
@@ -368,30 +368,31 @@ module tb_regs_beams
       for (int step = 0; step < 3; step++) begin
         logic [BEAMS-1:0] beams;
         int lowest;
-        beams = (step == 0) ? 4'b0100 : (step == 1) ? 4'b1010 : 4'b1000;
+        beams  = (step == 0) ? 4'b0100 : (step == 1) ? 4'b1010 : 4'b1000;
         lowest = (step == 0) ? 2 : (step == 1) ? 1 : 3;
         for (int b = 0; b < BEAMS; b++) begin
-          fe_ev[b] = '0;
+          fe_ev[b]   = '0;
           clus_ev[b] = '0;
           if (beams[b]) begin
             unique case (source)
               0: clus_ev[b].storm_start = 1'b1;
               1: clus_ev[b].storm_end = 1'b1;
-              2: if (b % 2 == 0) clus_ev[b].queue_drop = 1'b1; else clus_ev[b].fifo_drop = 1'b1;
+              2:
+              if (b % 2 == 0) clus_ev[b].queue_drop = 1'b1;
+              else clus_ev[b].fifo_drop = 1'b1;
               3: fe_ev[b].resync = 1'b1;
               default: clus_ev[b].cand_avail = 1'b1;
             endcase
           end
         end
         tick();
-        fe_ev = '0;
+        fe_ev   = '0;
         clus_ev = '0;
         rd_resp(A_IRQ_BEAM, value);
         check32($sformatf("source %0d step %0d field", source, step), (value >> (2 * source)) & 3,
                 32'(lowest));
         rd_resp(A_IRQ_STATUS, value);
-        check32($sformatf("source %0d IRQ_STATUS", source), value & 32'h7C,
-                32'(1) << (source + 2));
+        check32($sformatf("source %0d IRQ_STATUS", source), value & 32'h7C, 32'(1) << (source + 2));
         wr(A_IRQ_STATUS, 32'h7F);
       end
     end

@@ -66,8 +66,8 @@ module tb_regs_cnt;
       rd_index_wide  = 1'($urandom_range(1));
       // Mostly nothing or one to four, now and then up to seven
       for (int unsigned i = 0; i < 2; i++) begin
-        inc_wide[3*i+:3] = ($urandom_range(7) == 0) ? 3'($urandom_range(7)) :
-                           ($urandom_range(1) == 0) ? 3'd0 : 3'($urandom_range(1, 4));
+        inc_wide[3*i+:3] = ($urandom_range(7) == 0) ?
+            3'($urandom_range(7)) : ($urandom_range(1) == 0) ? 3'd0 : 3'($urandom_range(1, 4));
       end
     end
 

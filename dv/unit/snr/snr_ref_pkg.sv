@@ -151,7 +151,7 @@ package snr_ref_pkg;
         for (int w = 0; w < WIDTHS; w++) entry[w][g].known = 0;
       end
       started = 0;
-      epoch = 0;
+      epoch   = 0;
       for (int b = 0; b < beams; b++) begin
         due[b] = 1;
         phase[b] = STALE;
@@ -284,9 +284,9 @@ package snr_ref_pkg;
       int        row = beam * beam_ndm + dm;
       int        g = beam * beam_ngroup + (dm >> 4);
       out_item_t item;
-      bit        best_valid            [LANES];
-      int        best_width            [LANES];
-      longint    best_snr              [LANES];
+      bit        best_valid                         [LANES];
+      int        best_width                         [LANES];
+      longint    best_snr                           [LANES];
 
       known = boxcars(row, samples, b);
 
@@ -320,7 +320,7 @@ package snr_ref_pkg;
         end
         if (phase[beam] == WARM && warm_left[beam] == 0) phase[beam] = LIVE;
         sweep_blanked = (phase[beam] != LIVE);
-        blank[beam] = sweep_blanked;
+        blank[beam]   = sweep_blanked;
         if (phase[beam] == WARM) warm_left[beam]--;
         if (clear) begin
           for (int i = beam * beam_ngroup; i < (beam + 1) * beam_ngroup; i++) begin

@@ -74,9 +74,9 @@ module tb_snr_beams
   int       hits_seen = 0;
   int       hit_events = 0;
   int       blank_events = 0;
-  int       beam_hits[BEAMS];
-  int       beam_blanked[BEAMS];
-  int       beam_live[BEAMS];
+  int       beam_hits                  [BEAMS];
+  int       beam_blanked               [BEAMS];
+  int       beam_live                  [BEAMS];
   int       same_beam_back_to_back = 0;
   int       blank_while_other_live = 0;
   snr_model model;
@@ -105,9 +105,17 @@ module tb_snr_beams
           for (int k = 0; k < LANES; k++) begin
             for (int w = 0; w < WIDTHS; w++) begin
               if (longint'($signed(box.boxcar[k][w])) != exp_box.b[k][w]) begin
-                fail($sformatf("box beam %0d dm %0d lane %0d width %0d: got %0d expected %0d",
-                               box.tags.beam, box.dm, k, w, $signed(box.boxcar[k][w]),
-                               exp_box.b[k][w]));
+                fail($sformatf(
+                     "box beam %0d dm %0d lane %0d width %0d: got %0d expected %0d",
+                     box.tags.beam,
+                     box.dm,
+                     k,
+                     w,
+                     $signed(
+                         box.boxcar[k][w]
+                     ),
+                     exp_box.b[k][w]
+                     ));
               end
             end
           end
@@ -130,13 +138,23 @@ module tb_snr_beams
       e   = model.entry[w][g];
       if (e.known) begin
         stats_checked++;
-        if (longint'($signed(row[21:0])) != e.mean || longint'(row[43:22]) != e.dev ||
-            longint'(row[66:44]) != e.thr_sigma || longint'(row[82:67]) != e.recip ||
-            longint'(row[87:83]) != e.shift || longint'(row[97:88]) != e.mean_low ||
-            longint'(row[107:98]) != e.dev_low) begin
-          fail($sformatf("stats w %0d beam %0d group %0d: got mean %0d dev %0d, expected %0d %0d",
-                         w, g / BEAM_NGROUP, g % BEAM_NGROUP, $signed(row[21:0]), row[43:22],
-                         e.mean, e.dev));
+        if (longint'($signed(
+                row[21:0]
+            )) != e.mean || longint'(row[43:22]) != e.dev || longint'(row[66:44]) != e.thr_sigma ||
+                longint'(row[82:67]) != e.recip || longint'(row[87:83]) != e.shift ||
+                longint'(row[97:88]) != e.mean_low || longint'(row[107:98]) != e.dev_low) begin
+          fail($sformatf(
+               "stats w %0d beam %0d group %0d: got mean %0d dev %0d, expected %0d %0d",
+               w,
+               g / BEAM_NGROUP,
+               g % BEAM_NGROUP,
+               $signed(
+                   row[21:0]
+               ),
+               row[43:22],
+               e.mean,
+               e.dev
+               ));
         end
       end
     end
@@ -162,13 +180,26 @@ module tb_snr_beams
     if (item.kind == OUT_HIT) begin
       hits_seen++;
       if (!hit_valid) begin
-        fail($sformatf("expected hit beam %0d dm %0d t %0d, got batch event", item.hit.beam,
-                       item.hit.dm, item.hit.t));
+        fail($sformatf(
+             "expected hit beam %0d dm %0d t %0d, got batch event",
+             item.hit.beam,
+             item.hit.dm,
+             item.hit.t
+             ));
       end else if (hit !== item.hit) begin
         fail($sformatf(
              "hit: got beam %0d t %0d dm %0d w %0d snr %0h, expected beam %0d t %0d dm %0d w %0d snr %0h",
-             hit.beam, hit.t, hit.dm, hit.width, hit.snr, item.hit.beam, item.hit.t, item.hit.dm,
-             item.hit.width, item.hit.snr));
+             hit.beam,
+             hit.t,
+             hit.dm,
+             hit.width,
+             hit.snr,
+             item.hit.beam,
+             item.hit.t,
+             item.hit.dm,
+             item.hit.width,
+             item.hit.snr
+             ));
       end else begin
         beam_hits[int'(hit.beam)]++;
       end
@@ -312,8 +343,15 @@ module tb_snr_beams
         int age_rtl = int'(u_snr.u_stats.group_age_r[index]);
         int run_rtl = int'(u_snr.u_stats.group_run_r[index]);
         if (age_rtl != model.age[index] || run_rtl != model.run[index]) begin
-          fail($sformatf("beam %0d group %0d: age %0d run %0d, expected %0d %0d", beam, g,
-                         age_rtl, run_rtl, model.age[index], model.run[index]));
+          fail($sformatf(
+               "beam %0d group %0d: age %0d run %0d, expected %0d %0d",
+               beam,
+               g,
+               age_rtl,
+               run_rtl,
+               model.age[index],
+               model.run[index]
+               ));
         end
         state_checked++;
       end
