@@ -401,8 +401,6 @@ package snr_ref_pkg;
           item.kind      = OUT_HIT;
           item.blanked   = 0;
           item.tags      = tags;
-          item.hit       = '0;
-          item.hit.beam  = tags.beam;
           item.hit.t     = tags.t + k;
           item.hit.count = tags.count[k];
           item.hit.dm    = in_beat.dm;

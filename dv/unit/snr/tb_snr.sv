@@ -335,7 +335,6 @@ module tb_snr;
     tags_t tags;
     bit    plan_switch = (epoch != last_epoch);
     last_epoch = epoch;
-    tags = '0;
     tags.t = time_t'(batch_index * 4);
     for (int k = 0; k < LANES; k++) begin
       tags.count[k] = count_t'(48'h10_0000_0000 + batch_index * 4 + k);
