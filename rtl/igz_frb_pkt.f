@@ -7,6 +7,7 @@ rtl/igz_rsqrt_table.sv
 rtl/igz_recip_table.sv
 rtl/igz_regs_axil.sv
 rtl/igz_regs_cnt.sv
+rtl/igz_regs_events.sv
 rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv

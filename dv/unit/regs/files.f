@@ -2,6 +2,7 @@ rtl/igz_pkg.sv
 rtl/igz_ram_1p.sv
 rtl/igz_regs_axil.sv
 rtl/igz_regs_cnt.sv
+rtl/igz_regs_events.sv
 rtl/igz_regs_plan.sv
 rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
