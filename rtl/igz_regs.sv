@@ -428,6 +428,12 @@ module igz_regs
   logic [CNT_W-1:0] beam_cnt_rd_data;
   logic [ NIRQ-1:0] beam_irq_set;
   logic [      9:0] irq_beam;
+  logic             cnt_clear;
+
+  // A CTRL write never waits for the COEF port, so the clear is formed
+  // without the port grant, which would put the COEF request on the path to
+  // every counter.
+  assign cnt_clear = wr_req && wr_cnt_clear && !wr_refused;
 
   igz_regs_events #(
       .BEAMS(BEAMS)
@@ -444,7 +450,7 @@ module igz_regs
       .i_reg_refused     (wr_ack && wr_refused),
       .i_plan_applied    (plan_switched),
       .i_plan_refused    (plan_refused),
-      .i_clear           (wr_effect && wr_cnt_clear),
+      .i_clear           (cnt_clear),
       .i_cnt_rd_en       (cnt_rd_en),
       .i_beam_cnt_rd_en  (beam_cnt_rd_en),
       .i_rd_addr         (rd_addr),

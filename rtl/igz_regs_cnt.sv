@@ -23,18 +23,44 @@ module igz_regs_cnt #(
     if (USED[index]) begin : g_used
       logic [CNT_W-1:0] count_r;
       logic [CNT_W-1:0] count_nxt;
-      logic [  CNT_W:0] sum;
-
-      assign sum = {1'b0, count_r} + (CNT_W + 1)'(i_inc[index]);
 
       // A clear meeting an increment keeps the increment
-      always_comb begin
-        if (i_clear) begin
-          count_nxt = CNT_W'(i_inc[index]);
-        end else if (sum[CNT_W]) begin
-          count_nxt = '1;
-        end else begin
-          count_nxt = sum[CNT_W-1:0];
+      if (INC_W == 1) begin : g_step
+        logic full;
+
+        assign full = &count_r;
+
+        always_comb begin
+          if (i_clear) begin
+            count_nxt = CNT_W'(i_inc[index]);
+          end else if (i_inc[index] && !full) begin
+            count_nxt = count_r + 1'b1;
+          end else begin
+            count_nxt = count_r;
+          end
+        end
+      end else begin : g_add
+        logic [        INC_W:0] low_sum;
+        logic [CNT_W-INC_W-1:0] high_up;
+        logic [      CNT_W-1:0] sum;
+        logic                   over;
+
+        // The increment adds to the low bits only, and their carry selects
+        // the high bits plus one, formed ahead of it. This keeps the late
+        // event inputs off the long carry chain.
+        assign low_sum = {1'b0, count_r[INC_W-1:0]} + (INC_W + 1)'(i_inc[index]);
+        assign high_up = count_r[CNT_W-1:INC_W] + 1'b1;
+        assign sum = {(low_sum[INC_W] ? high_up : count_r[CNT_W-1:INC_W]), low_sum[INC_W-1:0]};
+        assign over = low_sum[INC_W] && (&count_r[CNT_W-1:INC_W]);
+
+        always_comb begin
+          if (i_clear) begin
+            count_nxt = CNT_W'(i_inc[index]);
+          end else if (over) begin
+            count_nxt = '1;
+          end else begin
+            count_nxt = sum;
+          end
         end
       end
 
