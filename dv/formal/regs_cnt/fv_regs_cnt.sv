@@ -214,7 +214,7 @@ module fv_regs_cnt (
   // Increments of up to seven in a cycle, the events of several beams
   fv_regs_cnt_check #(
       .NCNT (2),
-      .CNT_W(4),
+      .CNT_W(6),
       .USED (2'b11),
       .INC_W(3)
   ) u_wide (
