@@ -3,62 +3,62 @@ module igz_regs
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = 256,
-    parameter int unsigned BEAMS = 1,
+    parameter int unsigned BEAMS   = 1,
     parameter int unsigned NDM_MAX = 1024
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // AXI4-LITE
-    input  logic                 i_axil_awvalid,
-    output logic                 o_axil_awready,
-    input  addr_t                i_axil_awaddr,
-    input  logic     [      2:0] i_axil_awprot,
-    input  logic                 i_axil_wvalid,
-    output logic                 o_axil_wready,
-    input  logic     [     31:0] i_axil_wdata,
-    input  logic     [      3:0] i_axil_wstrb,
-    output logic                 o_axil_bvalid,
-    input  logic                 i_axil_bready,
-    output logic     [      1:0] o_axil_bresp,
-    input  logic                 i_axil_arvalid,
-    output logic                 o_axil_arready,
-    input  addr_t                i_axil_araddr,
-    input  logic     [      2:0] i_axil_arprot,
-    output logic                 o_axil_rvalid,
-    input  logic                 i_axil_rready,
-    output logic     [     31:0] o_axil_rdata,
-    output logic     [      1:0] o_axil_rresp,
-    output logic                 o_irq,
+    input  logic                            i_axil_awvalid,
+    output logic                            o_axil_awready,
+    input  addr_t                           i_axil_awaddr,
+    input  logic     [      2:0]            i_axil_awprot,
+    input  logic                            i_axil_wvalid,
+    output logic                            o_axil_wready,
+    input  logic     [     31:0]            i_axil_wdata,
+    input  logic     [      3:0]            i_axil_wstrb,
+    output logic                            o_axil_bvalid,
+    input  logic                            i_axil_bready,
+    output logic     [      1:0]            o_axil_bresp,
+    input  logic                            i_axil_arvalid,
+    output logic                            o_axil_arready,
+    input  addr_t                           i_axil_araddr,
+    input  logic     [      2:0]            i_axil_arprot,
+    output logic                            o_axil_rvalid,
+    input  logic                            i_axil_rready,
+    output logic     [     31:0]            o_axil_rdata,
+    output logic     [      1:0]            o_axil_rresp,
+    output logic                            o_irq,
     // PLAN
-    output plan_t                o_plan,
-    output logic     [NCHAN-1:0] o_mask,
-    output fe_cfg_t              o_fe_cfg,
-    output logic                 o_plan_pending,
-    output logic                 o_plan_active,
-    input  logic                 i_plan_taken,
-    input  logic                 i_plan_done,
+    output plan_t                           o_plan,
+    output logic     [NCHAN-1:0]            o_mask,
+    output fe_cfg_t                         o_fe_cfg,
+    output logic                            o_plan_pending,
+    output logic                            o_plan_active,
+    input  logic                            i_plan_taken,
+    input  logic                            i_plan_done,
     // COEF READ PORT
-    input  logic                 i_coef_rd_en,
-    input  chan_t                i_coef_rd_addr,
-    output coef_t                o_coef_rd_data,
+    input  logic                            i_coef_rd_en,
+    input  chan_t                           i_coef_rd_addr,
+    output coef_t                           o_coef_rd_data,
     // EVENTS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_ev_t   [BEAMS-1:0] i_fe_ev,
-    input  pkt_ev_t              i_pkt_ev,
-    input  norm_ev_t             i_norm_ev,
-    input  rfi_ev_t              i_rfi_ev,
-    input  dd_ev_t               i_dd_ev,
-    input  snr_ev_t              i_snr_ev,
-    input  clus_ev_t [BEAMS-1:0] i_clus_ev,
+    input  fe_ev_t   [BEAMS-1:0]            i_fe_ev,         // slot_drop only at BEAMS > 1
+    input  pkt_ev_t                         i_pkt_ev,
+    input  norm_ev_t                        i_norm_ev,
+    input  rfi_ev_t                         i_rfi_ev,
+    input  dd_ev_t                          i_dd_ev,
+    input  snr_ev_t                         i_snr_ev,
+    input  clus_ev_t [BEAMS-1:0]            i_clus_ev,
     input  logic     [BEAMS-1:0][NCHAN-1:0] i_dead,
     input  logic     [BEAMS-1:0][NCHAN-1:0] i_sk_flags,
-    input  logic     [BEAMS-1:0] i_storm,
-    input  logic     [BEAMS-1:0] i_blank
+    input  logic     [BEAMS-1:0]            i_storm,
+    input  logic     [BEAMS-1:0]            i_blank
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned RAM_ADDR_W = (NCHAN > 1) ? $clog2(NCHAN) : 1;
-  localparam int unsigned CNT_INDEX_W = $clog2(NCNT);
+  localparam int unsigned BEAM_SEL_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
   localparam int unsigned WORD_BITS = 32;
   localparam int unsigned DELAY_FULL_W = COEF_W + DM0_W + 1 - COEF_FRAC;
 
@@ -66,27 +66,6 @@ module igz_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
-  // Counters this block holds, by index
-  localparam logic [NCNT-1:0] CNT_USED = (NCNT'(1) << CNT_FE_SPECTRA) |
-      (NCNT'(1) << CNT_FE_SHORT) | (NCNT'(1) << CNT_FE_LONG) | (NCNT'(1) << CNT_FE_LATE) |
-      (NCNT'(1) << CNT_FE_GAP_FILL) | (NCNT'(1) << CNT_FE_TIMEOUT_FILL) |
-      (NCNT'(1) << CNT_FE_RESYNC) | (NCNT'(1) << CNT_FE_STRAY) |
-      (NCNT'(1) << CNT_PKT_FRAMES) | (NCNT'(1) << CNT_PKT_MAC_ERR) |
-      (NCNT'(1) << CNT_PKT_ETHERTYPE) | (NCNT'(1) << CNT_PKT_IP_HDR) |
-      (NCNT'(1) << CNT_PKT_FRAGMENT) | (NCNT'(1) << CNT_PKT_IP_CSUM) |
-      (NCNT'(1) << CNT_PKT_PROTO) | (NCNT'(1) << CNT_PKT_DST) | (NCNT'(1) << CNT_PKT_LENGTH) |
-      (NCNT'(1) << CNT_PKT_PAYLOAD) | (NCNT'(1) << CNT_PKT_FULL) |
-      (NCNT'(1) << CNT_NORM_SPECTRA) | (NCNT'(1) << CNT_NORM_CLIP) |
-      (NCNT'(1) << CNT_NORM_DEAD) | (NCNT'(1) << CNT_NORM_IDLE_DROP) |
-      (NCNT'(1) << CNT_RFI_SK_FLAG) | (NCNT'(1) << CNT_RFI_IMPULSE) |
-      (NCNT'(1) << CNT_DD_SWEEPS) | (NCNT'(1) << CNT_DD_BUSY) | (NCNT'(1) << CNT_DD_STALL) |
-      (NCNT'(1) << CNT_CYCLES) | (NCNT'(1) << CNT_SNR_HITS) | (NCNT'(1) << CNT_SNR_BLANKED) |
-      (NCNT'(1) << CNT_CL_CLUSTERS) | (NCNT'(1) << CNT_CL_TRIGGERS) |
-      (NCNT'(1) << CNT_CL_RECORDS) | (NCNT'(1) << CNT_CL_TRUNCATED) |
-      (NCNT'(1) << CNT_CL_QUEUE_DROP) | (NCNT'(1) << CNT_CL_FIFO_DROP) |
-      (NCNT'(1) << CNT_CL_STORMS) | (NCNT'(1) << CNT_CL_STORM_HITS) |
-      (NCNT'(1) << CNT_REG_REFUSED) | (NCNT'(1) << CNT_PLAN_APPLIED) |
-      (NCNT'(1) << CNT_PLAN_REFUSED);
 
   typedef enum logic [3:0] {
     REGION_NONE,
@@ -97,12 +76,14 @@ module igz_regs
     REGION_DEAD,
     REGION_SKFLAG,
     REGION_CNT,
+    REGION_BEAM_CNT,
     REGION_COEF
   } region_e;
 
   typedef enum logic [1:0] {
     READ_LOCAL,
     READ_CNT,
+    READ_BEAM_CNT,
     READ_COEF
   } read_kind_e;
 
@@ -111,6 +92,8 @@ module igz_regs
   // ==========================================================================
   function automatic region_e decode(addr_t addr);
     if (addr <= REG_MAX_DELAY) begin
+      decode = REGION_CSR;
+    end else if ((BEAMS > 1) && ((addr == REG_IRQ_BEAM) || (addr == REG_BEAM_SEL))) begin
       decode = REGION_CSR;
     end else if ((addr >= REG_PLAN_NDM) && (addr <= REG_PLAN_STORM)) begin
       decode = REGION_PLAN;
@@ -124,6 +107,9 @@ module igz_regs
       decode = REGION_SKFLAG;
     end else if ((addr >= REG_CNT_BASE) && (addr < REG_CNT_BASE + addr_t'(4 * NCNT))) begin
       decode = REGION_CNT;
+    end else if ((BEAMS > 1) && (addr >= REG_BEAM_CNT_BASE) &&
+                 (addr < REG_BEAM_CNT_BASE + addr_t'(BEAM_CNT_STRIDE * BEAMS))) begin
+      decode = REGION_BEAM_CNT;
     end else if ((addr >= REG_COEF_BASE) && (addr < REG_COEF_BASE + addr_t'(4 * NCHAN_LIMIT))) begin
       decode = REGION_COEF;
     end else begin
@@ -271,7 +257,8 @@ module igz_regs
 
   igz_regs_plan #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_plan (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -435,74 +422,42 @@ module igz_regs
   // ==========================================================================
   // COUNTERS
   // ==========================================================================
-  logic [ NCNT-1:0] cnt_inc;
   logic             cnt_rd_en;
   logic [CNT_W-1:0] cnt_rd_data;
+  logic             beam_cnt_rd_en;
+  logic [CNT_W-1:0] beam_cnt_rd_data;
+  logic [ NIRQ-1:0] beam_irq_set;
+  logic [      9:0] irq_beam;
+  logic             cnt_clear;
 
-  always_comb begin
-    cnt_inc = '0;
+  // A CTRL write never waits for the COEF port, so the clear is formed
+  // without the port grant, which would put the COEF request on the path to
+  // every counter.
+  assign cnt_clear = wr_req && wr_cnt_clear && !wr_refused;
 
-    cnt_inc[CNT_FE_SPECTRA] = i_fe_ev[0].spectra;
-    cnt_inc[CNT_FE_SHORT] = i_fe_ev[0].short_spec;
-    cnt_inc[CNT_FE_LONG] = i_fe_ev[0].long_spec;
-    cnt_inc[CNT_FE_LATE] = i_fe_ev[0].late;
-    cnt_inc[CNT_FE_GAP_FILL] = i_fe_ev[0].gap_fill;
-    cnt_inc[CNT_FE_TIMEOUT_FILL] = i_fe_ev[0].timeout_fill;
-    cnt_inc[CNT_FE_RESYNC] = i_fe_ev[0].resync;
-    cnt_inc[CNT_FE_STRAY] = i_fe_ev[0].stray;
-
-    cnt_inc[CNT_PKT_FRAMES] = i_pkt_ev.frames;
-    cnt_inc[CNT_PKT_MAC_ERR] = i_pkt_ev.mac_err;
-    cnt_inc[CNT_PKT_ETHERTYPE] = i_pkt_ev.ethertype;
-    cnt_inc[CNT_PKT_IP_HDR] = i_pkt_ev.ip_hdr;
-    cnt_inc[CNT_PKT_FRAGMENT] = i_pkt_ev.fragment;
-    cnt_inc[CNT_PKT_IP_CSUM] = i_pkt_ev.ip_csum;
-    cnt_inc[CNT_PKT_PROTO] = i_pkt_ev.proto;
-    cnt_inc[CNT_PKT_DST] = i_pkt_ev.dst;
-    cnt_inc[CNT_PKT_LENGTH] = i_pkt_ev.length;
-    cnt_inc[CNT_PKT_PAYLOAD] = i_pkt_ev.payload;
-    cnt_inc[CNT_PKT_FULL] = i_pkt_ev.full;
-
-    cnt_inc[CNT_NORM_SPECTRA] = i_norm_ev.spectra;
-    cnt_inc[CNT_NORM_CLIP] = i_norm_ev.clip;
-    cnt_inc[CNT_NORM_DEAD] = i_norm_ev.dead;
-    cnt_inc[CNT_NORM_IDLE_DROP] = i_norm_ev.idle_drop;
-    cnt_inc[CNT_RFI_SK_FLAG] = i_rfi_ev.sk_flag;
-    cnt_inc[CNT_RFI_IMPULSE] = i_rfi_ev.impulse;
-
-    cnt_inc[CNT_DD_SWEEPS] = i_dd_ev.sweep;
-    cnt_inc[CNT_DD_BUSY] = i_dd_ev.busy;
-    cnt_inc[CNT_DD_STALL] = i_dd_ev.stall;
-    cnt_inc[CNT_CYCLES] = 1'b1;
-    cnt_inc[CNT_SNR_HITS] = i_snr_ev.hit;
-    cnt_inc[CNT_SNR_BLANKED] = i_snr_ev.blanked;
-
-    cnt_inc[CNT_CL_CLUSTERS] = i_clus_ev[0].cluster;
-    cnt_inc[CNT_CL_TRIGGERS] = i_clus_ev[0].trigger;
-    cnt_inc[CNT_CL_RECORDS] = i_clus_ev[0].record;
-    cnt_inc[CNT_CL_TRUNCATED] = i_clus_ev[0].truncated;
-    cnt_inc[CNT_CL_QUEUE_DROP] = i_clus_ev[0].queue_drop;
-    cnt_inc[CNT_CL_FIFO_DROP] = i_clus_ev[0].fifo_drop;
-    cnt_inc[CNT_CL_STORMS] = i_clus_ev[0].storm;
-    cnt_inc[CNT_CL_STORM_HITS] = i_clus_ev[0].storm_hit;
-
-    cnt_inc[CNT_REG_REFUSED] = wr_ack && wr_refused;
-    cnt_inc[CNT_PLAN_APPLIED] = plan_switched;
-    cnt_inc[CNT_PLAN_REFUSED] = plan_refused;
-  end
-
-  igz_regs_cnt #(
-      .NCNT (NCNT),
-      .CNT_W(CNT_W),
-      .USED (CNT_USED)
-  ) u_cnt (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_inc     (cnt_inc),
-      .i_clear   (wr_effect && wr_cnt_clear),
-      .i_rd_en   (cnt_rd_en),
-      .i_rd_index(rd_addr[CNT_INDEX_W+1:2]),
-      .o_rd_data (cnt_rd_data)
+  igz_regs_events #(
+      .BEAMS(BEAMS)
+  ) u_events (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_fe_ev           (i_fe_ev),
+      .i_pkt_ev          (i_pkt_ev),
+      .i_norm_ev         (i_norm_ev),
+      .i_rfi_ev          (i_rfi_ev),
+      .i_dd_ev           (i_dd_ev),
+      .i_snr_ev          (i_snr_ev),
+      .i_clus_ev         (i_clus_ev),
+      .i_reg_refused     (wr_ack && wr_refused),
+      .i_plan_applied    (plan_switched),
+      .i_plan_refused    (plan_refused),
+      .i_clear           (cnt_clear),
+      .i_cnt_rd_en       (cnt_rd_en),
+      .i_beam_cnt_rd_en  (beam_cnt_rd_en),
+      .i_rd_addr         (rd_addr),
+      .o_cnt_rd_data     (cnt_rd_data),
+      .o_beam_cnt_rd_data(beam_cnt_rd_data),
+      .o_irq_set         (beam_irq_set),
+      .o_irq_beam        (irq_beam)
   );
 
   // ==========================================================================
@@ -513,14 +468,9 @@ module igz_regs
   assign irq_wr_bits = wr_data[NIRQ-1:0] & wr_bits[NIRQ-1:0];
 
   always_comb begin
-    irq_set = '0;
+    irq_set = beam_irq_set;
     irq_set[IRQ_PLAN_APPLIED] = plan_switched;
     irq_set[IRQ_PLAN_ERROR] = plan_refused;
-    irq_set[IRQ_STORM_START] = i_clus_ev[0].storm_start;
-    irq_set[IRQ_STORM_END] = i_clus_ev[0].storm_end;
-    irq_set[IRQ_CAND_OVERFLOW] = i_clus_ev[0].queue_drop || i_clus_ev[0].fifo_drop;
-    irq_set[IRQ_RESYNC] = i_fe_ev[0].resync;
-    irq_set[IRQ_CAND_AVAIL] = i_clus_ev[0].cand_avail;
 
     irq_clear = '0;
     irq_enable_nxt = irq_enable_r;
@@ -550,6 +500,27 @@ module igz_regs
   assign o_irq = irq_r;
 
   // ==========================================================================
+  // BEAM SELECT
+  // ==========================================================================
+  logic [BEAM_SEL_W-1:0] beam_sel;
+
+  if (BEAMS > 1) begin : g_beam_sel
+    logic [BEAM_SEL_W-1:0] beam_sel_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beam_sel_r <= '0;
+      end else if (wr_effect && (wr_addr == REG_BEAM_SEL) && wr_strb[0]) begin
+        beam_sel_r <= wr_data[BEAM_SEL_W-1:0];
+      end
+    end
+
+    assign beam_sel = beam_sel_r;
+  end else begin : g_one_beam
+    assign beam_sel = '0;
+  end
+
+  // ==========================================================================
   // READ
   // ==========================================================================
   // Every register is sampled in the cycle after the AR handshake (rd_start)
@@ -571,9 +542,10 @@ module igz_regs
   assign rd_coef = (rd_region == REGION_COEF) && coef_in_build(rd_addr[9:2]);
   assign coef_rd_req = (rd_start && rd_coef) || coef_rd_wait_r;
   assign cnt_rd_en = rd_start && (rd_region == REGION_CNT);
+  assign beam_cnt_rd_en = rd_start && (rd_region == REGION_BEAM_CNT);
 
-  assign dead_pad = NCHAN_LIMIT'(i_dead[0]);
-  assign sk_pad = NCHAN_LIMIT'(i_sk_flags[0]);
+  assign dead_pad = NCHAN_LIMIT'(i_dead[beam_sel]);
+  assign sk_pad = NCHAN_LIMIT'(i_sk_flags[beam_sel]);
 
   always_comb begin
     status_word = '0;
@@ -583,8 +555,12 @@ module igz_regs
     status_word[STATUS_ACTIVE] = active_r;
     status_word[STATUS_CAUSE_LSB+:4] = cause_r;
     status_word[STATUS_EPOCH] = epoch_r;
-    status_word[STATUS_STORM] = i_storm[0];
-    status_word[STATUS_BLANK] = i_blank[0];
+    status_word[STATUS_STORM] = |i_storm;
+    status_word[STATUS_BLANK] = |i_blank;
+    if (BEAMS > 1) begin
+      status_word[STATUS_BEAM_STORM_LSB+:BEAMS] = i_storm;
+      status_word[STATUS_BEAM_BLANK_LSB+:BEAMS] = i_blank;
+    end
   end
 
   always_comb begin
@@ -593,11 +569,16 @@ module igz_regs
       REGION_CSR: begin
         unique case (rd_addr)
           REG_ID: rd_view = ID_VALUE;
-          REG_BUILD: rd_view = {16'(NDM_MAX), 16'(NCHAN)};
+          REG_BUILD: begin
+            rd_view = {16'(NDM_MAX), 16'(NCHAN)};
+            rd_view[BUILD_BEAMS_LSB+:BEAM_W] = BEAM_W'(BEAMS - 1);
+          end
           REG_STATUS: rd_view = status_word;
           REG_IRQ_STATUS: rd_view = 32'(irq_status_r);
           REG_IRQ_ENABLE: rd_view = 32'(irq_enable_r);
           REG_MAX_DELAY: rd_view = 32'(max_delay_r);
+          REG_IRQ_BEAM: rd_view = 32'(irq_beam);
+          REG_BEAM_SEL: rd_view = 32'(beam_sel);
           default: ;
         endcase
       end
@@ -628,6 +609,8 @@ module igz_regs
       rd_resp_r  <= (rd_region == REGION_NONE) ? RESP_DECERR : RESP_OKAY;
       if (rd_region == REGION_CNT) begin
         rd_kind_r <= READ_CNT;
+      end else if (rd_region == REGION_BEAM_CNT) begin
+        rd_kind_r <= READ_BEAM_CNT;
       end else if (rd_coef) begin
         rd_kind_r <= READ_COEF;
       end else begin
@@ -641,9 +624,10 @@ module igz_regs
 
   always_comb begin
     unique case (rd_kind_r)
-      READ_CNT:  rd_data = cnt_rd_data;
-      READ_COEF: rd_data = 32'(ram_q_r);
-      default:   rd_data = rd_local_r;
+      READ_CNT:      rd_data = cnt_rd_data;
+      READ_BEAM_CNT: rd_data = beam_cnt_rd_data;
+      READ_COEF:     rd_data = 32'(ram_q_r);
+      default:       rd_data = rd_local_r;
     endcase
   end
 
@@ -652,8 +636,11 @@ module igz_regs
   initial begin
     a_build :
     assert ((NCHAN % WORD_BITS == 0) && (NCHAN <= NCHAN_LIMIT) && (NDM_MAX <= NDM_LIMIT) &&
-            (NDM_MAX % DM_PER_GROUP == 0))
-    else $fatal(1, "igz_regs: unsupported build NCHAN=%0d NDM_MAX=%0d", NCHAN, NDM_MAX);
+            (NDM_MAX % (DM_PER_GROUP * BEAMS) == 0) && ((BEAMS == 1) || (BEAMS == BEAMS_LIMIT)))
+    else
+      $fatal(
+          1, "igz_regs: unsupported build NCHAN=%0d NDM_MAX=%0d BEAMS=%0d", NCHAN, NDM_MAX, BEAMS
+      );
   end
 
   // verilog_format: off
