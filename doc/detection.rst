@@ -433,3 +433,17 @@ Ports
      - out
      - ``snr_ev_t``
      - counter events
+
+Four beams
+----------
+
+With ``BEAMS = 4`` the box history rows and the S/N group statistics and ages
+sit at beam and DM (or group), each beam in its own block of ``NDM_MAX / 4``
+rows, and the RAMs keep their single-beam sizes. The phase, the time of the
+restart and the warm-up count are per beam, and ``o_blank[b]`` changes at beam
+``b``'s sweep starts. A restart clears only its own beam's groups. A beam
+restarts at its first sweep after reset or after any plan switch, even when
+it was idle through two switches, and at a sweep whose batch carries
+``restart``. The plan fields are loaded once, at the first new-epoch sweep.
+The ready to dly stays low until the last group of a sweep is written back,
+whatever beam comes next, so a group is never read before its write-back.

@@ -639,3 +639,63 @@ The normalizer is built from four modules:
 * ``igz_norm_quant`` forms ``q`` from ``d4`` and the stored variance.
 * ``igz_norm`` holds the tag slots, the channel and tag of every stage, the
   output FIFO and the event register.
+
+Four beams
+----------
+
+With ``BEAMS = 4`` each front end keeps one copy of its sequence state per
+beam (expected counter, resynchronization run, watchdog or hold deadline,
+owed fills and fill limit, this last one on the beam's own bit of the
+clusterer's pending flag), and applies every rule above to each beam's
+counters on its own. The beams share the output to norm.
+
+Stream front end. The beam is read from ``tuser[49:48]`` on the first beat.
+Each beam has two spectrum slots in one two-port RAM of 64-bit words,
+addressed by beam, slot and beat. The slot check is made on the first beat:
+a spectrum whose beam has no free slot is discarded up to its ``tlast`` and
+counted once in ``slot_drop``, not as short or long, and it neither is
+classified nor restarts the watchdog interval. ``tready`` is high from the
+second cycle after reset. A beam's watchdog timer stops while both of its
+slots are full, which is the per-beam form of the rule that the timer rests
+while ``tready`` is low. Spectra lost this way become gap fills or a stray run
+when the beam's later spectra arrive.
+
+Packet front end. The payload's beam id routes a valid frame to its beam's
+reorder window, which has its own 16 payload slots and its own payload RAM. An
+id of ``BEAMS`` or more is checked after the payload checks and dropped as
+``PKT_BEAM``, and such a frame claims no slot. A payload that finds its
+beam's slots full counts in ``PKT_FULL`` and in that beam's ``slot_drop``.
+
+Output. Both front ends send two channels per transfer (channel ``2k`` in
+``power``, ``2k+1`` in ``power_hi``), ``NCHAN / 2`` transfers per spectrum.
+A registered round-robin arbiter chooses among the beams that have a spectrum
+or a fill due and whose ``o_beam_ready`` bit from norm is high. The chosen
+beam is not chosen again until norm has taken the first pair of its spectrum,
+and a waiting beam is passed over fewer than four times. The packet front end
+leaves two idle cycles between spectra.
+
+Normalization. Decimation sums, running statistics, dead-channel state, the
+decimation phase, sample time, warm-up and restart state are kept per beam,
+addressed by beam and channel. The decimation sums take a channel pair per
+cycle from one RAM word per pair, and an eight-pair FIFO feeds the
+statistics one channel per cycle. Norm holds eight sample tags in flight.
+
+Credits. Norm gives each beam four credits, one per staging slot of its beam
+in dbuf, and gets one back on each slot-free pulse. A spectrum takes a credit
+when it starts a decimation group at ``t mod 4 = 0`` and its beam's current
+batch holds none. ``o_beam_ready[b]`` is high while beam ``b`` has a credit,
+or its current batch already holds one. Because the credit is taken one
+stage after the first transfer, in that one cycle a beam shows ready only
+with two or more credits. A dropped partial sum, a resynchronization and a
+plan switch never move ``t``, so no credit is lost.
+
+Plan switch. The plan is taken by the first spectrum of any beam that
+enters norm while the plan is pending and starts a decimation group with its
+beam's ``t mod 4 = 0``. From that point every beam follows the new plan. If
+``DECIM`` changes, or it is the first plan, each other beam's next spectrum
+drops its partial sum and restarts its statistics. A beam whose ``t mod 4``
+is not zero at the switch marks every later sample of its current batch with
+``restart``. A sample's epoch is the one in force when the last spectrum of
+its group starts, and samples already sent are not marked again, so the
+lanes of a switched batch can carry both epochs. dbuf takes the epoch of a
+batch from its last lane at ``BEAMS = 4``.

@@ -281,3 +281,18 @@ The unit carries concurrent assertions for:
 * the SK RAM: the test never overlaps accumulation, and no plan switch or
   restart is taken while a test is pending;
 * the mean range ``-128 .. 112``.
+
+Four beams
+----------
+
+With ``BEAMS = 4`` the SK sums (a RAM of ``BEAMS x NCHAN`` entries), the SK
+flags, the block position, the previous dead bits and the last epoch seen
+are kept per beam. The ping-pong buffer and the mask are shared, and a
+spectrum passes through the buffer with its beam. A beam starts a new SK
+block at its own first spectrum of a new epoch or with ``restart`` set. The
+plan is copied at the first new-epoch spectrum of any beam.
+
+At a block end the buffer holds its input until the new flags are stored, as
+for one beam, and this holds every beam's next spectrum for about three
+``NCHAN`` cycles. Results do not depend on it, and the credits at norm's input
+keep it from costing a spectrum.
