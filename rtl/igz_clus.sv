@@ -37,8 +37,6 @@ module igz_clus
   localparam int unsigned RUN_W = 8;
   localparam int unsigned LENGTH_W = 16;
   localparam int unsigned TRIG_W = 8;
-  localparam int unsigned BEAT_W = 64;
-  localparam int unsigned REC_W = $bits(rec_t);
 
   typedef enum logic [1:0] {
     EV_HIT,
@@ -46,8 +44,10 @@ module igz_clus
     EV_END
   } ev_kind_e;
 
-  // Hits and the batch fields the unit uses share one buffer entry
+  // Hits and the batch fields the unit uses share one buffer entry. The beam
+  // is the top field, so the one-beam buffer leaves it out.
   typedef struct packed {
+    beam_t    beam;
     ev_kind_e kind;
     time_t    t;
     count_t   count;
@@ -57,6 +57,8 @@ module igz_clus
     logic     fill;
     logic     epoch;
   } event_t;
+
+  localparam int unsigned EVENT_W = $bits(event_t) - ((BEAMS > 1) ? 0 : BEAM_W);
 
   typedef enum logic [2:0] {
     SQ_IDLE,
@@ -69,21 +71,26 @@ module igz_clus
   // ==========================================================================
   // EVENT BUFFER
   // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */  // one beam: the beam field is not buffered
   event_t in_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   in_valid;
   logic   in_ready;
   event_t event_head;
   logic   event_valid;
   logic   event_pop;
+  logic [EVENT_W-1:0] event_data;
 
   always_comb begin
     in_event = '0;
     if (i_batch_valid) begin
+      in_event.beam = (BEAMS > 1) ? i_batch.tags.beam : '0;
       in_event.kind = i_batch.last ? EV_END : EV_START;
       in_event.t = i_batch.tags.t;
       in_event.count = i_batch.tags.count[0];
       in_event.epoch = i_batch.tags.epoch;
     end else begin
+      in_event.beam = (BEAMS > 1) ? i_hit.beam : '0;
       in_event.kind = EV_HIT;
       in_event.t = i_hit.t;
       in_event.count = i_hit.count;
@@ -96,23 +103,25 @@ module igz_clus
   end
 
   assign in_valid = i_hit_valid || i_batch_valid;
+  assign event_head = event_t'($bits(event_t)'(event_data));
 
   igz_fifo #(
-      .WIDTH($bits(event_t)),
+      .WIDTH(EVENT_W),
       .DEPTH(EVENT_DEPTH)
   ) u_events (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(in_valid),
       .o_ready(in_ready),
-      .i_data (in_event),
+      .i_data (in_event[EVENT_W-1:0]),
       .o_valid(event_valid),
       .i_ready(event_pop),
-      .o_data (event_head),
+      .o_data (event_data),
       /* verilator lint_off PINCONNECTEMPTY */  // level not needed
       .o_level()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
 
   // ==========================================================================
   // PLAN
@@ -144,16 +153,21 @@ module igz_clus
   count_t                batch_count_r;
   logic                  batch_epoch_r;
 
-  // Storm state
+  // Beam being swept
+  beam_t                 beam_now;
+  logic                  beam_change;
+  logic                  swap;
+
+  // Storm state of the beam being swept
   logic   [  HITS_W-1:0] hits_r;
   logic   [  HITS_W-1:0] hits_inc;
-  logic   [   RUN_W-1:0] run_r;
-  logic   [   RUN_W-1:0] quiet_r;
-  logic   [LENGTH_W-1:0] length_r;
-  logic                  storm_r;
-  time_t                 storm_t_r;
-  count_t                storm_count_r;
-  logic                  storm_epoch_r;
+  logic   [   RUN_W-1:0] run_now;
+  logic   [   RUN_W-1:0] quiet_now;
+  logic   [LENGTH_W-1:0] length_now;
+  logic                  storm_now;
+  time_t                 storm_t_now;
+  count_t                storm_count_now;
+  logic                  storm_epoch_now;
   logic                  hit_dropped;
   logic                  storm_begins;
 
@@ -161,15 +175,38 @@ module igz_clus
   assign switch_plan = is_batch && (!plan_loaded_r || (event_head.epoch != epoch_r));
   assign hits_inc = (&hits_r) ? hits_r : hits_r + 1'b1;
 
+  // A batch start of another beam waits until the table has settled, so every
+  // result of the last beam has left the table before the contexts swap.
+  assign beam_change = (BEAMS > 1) && (event_head.kind == EV_START) &&
+      (event_head.beam != beam_now);
+
   // A hit is only popped when the table can take it, so storm drops wait too
   assign event_pop = (seq_r == SQ_IDLE) && event_valid &&
-      ((event_head.kind == EV_START) || table_ready);
+      (((event_head.kind == EV_START) && (!beam_change || (table_idle && table_settled))) ||
+       ((event_head.kind != EV_START) && table_ready));
+  assign swap = event_pop && beam_change;
 
-  assign storm_begins = event_pop && (event_head.kind == EV_HIT) && !storm_r &&
-      (hits_inc > HITS_W'(storm_hits_r)) && ({1'b0, run_r} + 1'b1 >= {1'b0, storm_batches_r});
-  assign hit_dropped = event_pop && (event_head.kind == EV_HIT) && (storm_r || storm_begins);
+  assign storm_begins = event_pop && (event_head.kind == EV_HIT) && !storm_now &&
+      (hits_inc > HITS_W'(storm_hits_r)) && ({1'b0, run_now} + 1'b1 >= {1'b0, storm_batches_r});
+  assign hit_dropped = event_pop && (event_head.kind == EV_HIT) && (storm_now || storm_begins);
   assign table_hit = event_pop && (event_head.kind == EV_HIT) && !hit_dropped;
   assign table_end = event_pop && (event_head.kind == EV_END);
+
+  if (BEAMS > 1) begin : g_beam
+    beam_t beam_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beam_r <= '0;
+      end else if (swap) begin
+        beam_r <= event_head.beam;
+      end
+    end
+
+    assign beam_now = beam_r;
+  end else begin : g_single
+    assign beam_now = '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,6 +240,8 @@ module igz_clus
   end
 
   // PLAN SWITCH
+  // One plan serves every beam. All old-epoch sweeps come before the first
+  // new-epoch sweep, so the switch happens once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       plan_loaded_r <= 1'b0;
@@ -241,87 +280,128 @@ module igz_clus
   // ==========================================================================
   // STORM DETECTOR
   // ==========================================================================
-  logic                storm_end_now;
-  logic                storm_quiet_batch;
-  logic [   RUN_W-1:0] quiet_inc;
-  logic [   RUN_W-1:0] quiet_nxt;
-  logic [LENGTH_W-1:0] length_inc;
-  logic                storm_push;
-  rec_t                storm_rec;
+  logic   [   RUN_W-1:0] run_r         [BEAMS];
+  logic   [   RUN_W-1:0] quiet_r       [BEAMS];
+  logic   [LENGTH_W-1:0] length_r      [BEAMS];
+  logic   [   BEAMS-1:0] storm_r;
+  time_t                 storm_t_r     [BEAMS];
+  count_t                storm_count_r [BEAMS];
+  logic   [   BEAMS-1:0] storm_epoch_r;
+
+  logic                  storm_end_now;
+  logic                  storm_quiet_batch;
+  logic   [   RUN_W-1:0] quiet_inc;
+  logic   [   RUN_W-1:0] quiet_nxt;
+  logic   [LENGTH_W-1:0] length_inc;
+  logic                  storm_push;
+  rec_t                  storm_rec;
+
+  always_comb begin
+    run_now = run_r[0];
+    quiet_now = quiet_r[0];
+    length_now = length_r[0];
+    storm_now = storm_r[0];
+    storm_t_now = storm_t_r[0];
+    storm_count_now = storm_count_r[0];
+    storm_epoch_now = storm_epoch_r[0];
+    for (int b = 1; b < BEAMS; b++) begin
+      if (beam_now == beam_t'(b)) begin
+        run_now = run_r[b];
+        quiet_now = quiet_r[b];
+        length_now = length_r[b];
+        storm_now = storm_r[b];
+        storm_t_now = storm_t_r[b];
+        storm_count_now = storm_count_r[b];
+        storm_epoch_now = storm_epoch_r[b];
+      end
+    end
+  end
 
   assign storm_quiet_batch = (hits_r <= HITS_W'(storm_hits_r));
-  assign quiet_inc = (&quiet_r) ? quiet_r : quiet_r + 1'b1;
+  assign quiet_inc = (&quiet_now) ? quiet_now : quiet_now + 1'b1;
   assign quiet_nxt = storm_quiet_batch ? quiet_inc : '0;
-  assign length_inc = (&length_r) ? length_r : length_r + 1'b1;
-  assign storm_end_now = (seq_r == SQ_END_STORM) && storm_r && (quiet_nxt >= storm_batches_r);
+  assign length_inc = (&length_now) ? length_now : length_now + 1'b1;
+  assign storm_end_now = (seq_r == SQ_END_STORM) && storm_now &&
+      (quiet_nxt >= storm_batches_r);
   assign storm_push = storm_end_now;
 
   always_comb begin
     storm_rec = '0;
-    storm_rec.count = storm_count_r;
+    storm_rec.count = storm_count_now;
     storm_rec.size = length_inc;
     storm_rec.flags.storm = 1'b1;
-    storm_rec.flags.epoch = storm_epoch_r;
+    storm_rec.flags.epoch = storm_epoch_now;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hits_r <= '0;
-      run_r <= '0;
-      quiet_r <= '0;
-      length_r <= '0;
-      storm_r <= 1'b0;
+    end else if (event_pop && (event_head.kind == EV_START)) begin
+      hits_r <= '0;
+    end else if (event_pop && (event_head.kind == EV_HIT)) begin
+      hits_r <= hits_inc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        run_r[b] <= '0;
+        quiet_r[b] <= '0;
+        length_r[b] <= '0;
+      end
+      storm_r <= '0;
     end else begin
-      if (event_pop && (event_head.kind == EV_START)) begin
-        hits_r <= '0;
-      end else if (event_pop && (event_head.kind == EV_HIT)) begin
-        hits_r <= hits_inc;
-      end
-
-      if (storm_begins) begin
-        storm_r <= 1'b1;
-        quiet_r <= '0;
-        length_r <= '0;
-        run_r <= '0;
-      end
-
-      if (seq_r == SQ_END_STORM) begin
-        if (storm_r) begin
-          length_r <= length_inc;
-          quiet_r  <= storm_quiet_batch ? quiet_inc : '0;
-          if (storm_end_now) begin
-            storm_r <= 1'b0;
-            run_r   <= '0;
+      for (int b = 0; b < BEAMS; b++) begin
+        if (beam_now == beam_t'(b)) begin
+          if (storm_begins) begin
+            storm_r[b] <= 1'b1;
+            quiet_r[b] <= '0;
+            length_r[b] <= '0;
+            run_r[b] <= '0;
           end
-        end else if (!storm_quiet_batch) begin
-          run_r <= (&run_r) ? run_r : run_r + 1'b1;
-        end else begin
-          run_r <= '0;
+
+          if (seq_r == SQ_END_STORM) begin
+            if (storm_r[b]) begin
+              length_r[b] <= length_inc;
+              quiet_r[b]  <= quiet_nxt;
+              if (storm_end_now) begin
+                storm_r[b] <= 1'b0;
+                run_r[b]   <= '0;
+              end
+            end else if (!storm_quiet_batch) begin
+              run_r[b] <= (&run_r[b]) ? run_r[b] : run_r[b] + 1'b1;
+            end else begin
+              run_r[b] <= '0;
+            end
+          end
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (storm_begins) begin
-      storm_t_r <= batch_t_r;
-      storm_count_r <= batch_count_r;
-      storm_epoch_r <= batch_epoch_r;
+    for (int b = 0; b < BEAMS; b++) begin
+      if (storm_begins && (beam_now == beam_t'(b))) begin
+        storm_t_r[b] <= batch_t_r;
+        storm_count_r[b] <= batch_count_r;
+        storm_epoch_r[b] <= batch_epoch_r;
+      end
     end
   end
 
   // ==========================================================================
   // CLUSTER TABLE
   // ==========================================================================
-  hit_t table_hit_data;
-  logic close_valid;
-  rec_t close_rec;
-  time_t close_time;
-  logic cluster_open;
-  logic [4:0] fire_num;
-  logic table_unfired;
-  logic min_valid;
-  time_t min_first;
+  hit_t             table_hit_data;
+  logic             close_valid;
+  rec_t             close_rec;
+  time_t            close_time;
+  logic             cluster_open;
+  logic       [4:0] fire_num;
+  logic [BEAMS-1:0] table_unfired;
+  logic             min_valid;
+  time_t            min_first;
 
   always_comb begin
     table_hit_data = '{
@@ -336,7 +416,9 @@ module igz_clus
     };
   end
 
-  igz_clus_table u_table (
+  igz_clus_table #(
+      .BEAMS(BEAMS)
+  ) u_table (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_w          (w_r),
@@ -348,6 +430,8 @@ module igz_clus
       .i_end_valid  (table_end),
       .i_end_time   (event_head.t + time_t'(LANES - 1)),
       .o_idle       (table_idle),
+      .i_swap_valid (swap),
+      .i_swap_beam  (event_head.beam),
       .o_close_valid(close_valid),
       .o_close_rec  (close_rec),
       .o_close_time (close_time),
@@ -371,7 +455,7 @@ module igz_clus
 
   assign push_valid = close_valid || storm_push;
   assign push_rec   = storm_push ? storm_rec : close_rec;
-  assign push_time  = storm_push ? storm_t_r : close_time;
+  assign push_time  = storm_push ? storm_t_now : close_time;
 
   // Horizon: next batch start, capped by the earliest open cluster and a running storm
   always_ff @(posedge i_clk) begin
@@ -381,8 +465,8 @@ module igz_clus
       if (min_valid && time_before(min_first, horizon)) begin
         horizon = min_first;
       end
-      if (storm_r && time_before(storm_t_r, horizon)) begin
-        horizon = storm_t_r;
+      if (storm_now && time_before(storm_t_now, horizon)) begin
+        horizon = storm_t_now;
       end
       horizon_r <= horizon;
     end
@@ -390,7 +474,9 @@ module igz_clus
 
   assign release_en = (seq_r == SQ_RELEASE);
 
-  igz_clus_release u_release (
+  igz_clus_release #(
+      .BEAMS(BEAMS)
+  ) u_release (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(push_valid),
@@ -401,170 +487,192 @@ module igz_clus
       .i_horizon   (horizon_r),
       .o_pop_valid (pop_valid),
       .o_pop_rec   (pop_rec),
-      .o_due       (release_due)
+      .o_due       (release_due),
+      .i_swap_valid(swap),
+      .i_swap_beam (event_head.beam)
   );
 
   // ==========================================================================
   // CANDIDATE FIFO
   // ==========================================================================
-  logic overflow_r;
-  logic fifo_ready;
-  logic fifo_push;
-  logic fifo_drop;
-  rec_t fifo_in;
-  logic fifo_valid;
-  logic fifo_pop;
-  rec_t fifo_head;
+  logic [BEAMS-1:0] overflow_r;
+  logic             overflow_now;
+  logic             fifo_ready;
+  logic             fifo_push;
+  logic             fifo_drop;
+  rec_t             fifo_in;
 
   assign fifo_push = pop_valid && fifo_ready;
   assign fifo_drop = pop_valid && !fifo_ready;
 
   always_comb begin
+    overflow_now = overflow_r[0];
+    for (int b = 1; b < BEAMS; b++) begin
+      if (beam_now == beam_t'(b)) begin
+        overflow_now = overflow_r[b];
+      end
+    end
     fifo_in = pop_rec;
-    fifo_in.flags.overflow = overflow_r;
+    fifo_in.beam = beam_now;
+    fifo_in.flags.overflow = overflow_now;
   end
 
-  // One flag covers both drops, and the next record that enters carries it
+  // One flag per beam covers both drops, and the beam's next record that
+  // enters carries it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      overflow_r <= 1'b0;
-    end else if (queue_drop || fifo_drop) begin
-      overflow_r <= 1'b1;
-    end else if (fifo_push) begin
-      overflow_r <= 1'b0;
+      overflow_r <= '0;
+    end else begin
+      for (int b = 0; b < BEAMS; b++) begin
+        if (beam_now == beam_t'(b)) begin
+          if (queue_drop || fifo_drop) begin
+            overflow_r[b] <= 1'b1;
+          end else if (fifo_push) begin
+            overflow_r[b] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
-  igz_fifo #(
-      .WIDTH(REC_W),
-      .DEPTH(CAND_FIFO_DEPTH)
-  ) u_cand_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fifo_push),
-      .o_ready(fifo_ready),
-      .i_data (fifo_in),
-      .o_valid(fifo_valid),
-      .i_ready(fifo_pop),
-      .o_data (fifo_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // level not needed
-      .o_level()
-      /* verilator lint_on PINCONNECTEMPTY */
+  igz_clus_cand #(
+      .BEAMS(BEAMS)
+  ) u_cand (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (fifo_push),
+      .i_push_beam  (beam_now),
+      .i_push_rec   (fifo_in),
+      .o_push_ready (fifo_ready),
+      .o_cand_tvalid(o_cand_tvalid),
+      .i_cand_tready(i_cand_tready),
+      .o_cand_tdata (o_cand_tdata),
+      .o_cand_tlast (o_cand_tlast)
   );
-
-  // ==========================================================================
-  // CANDIDATE STREAM
-  // ==========================================================================
-  logic            beat_r;
-  logic            skid_ready;
-  logic            skid_accept;
-  logic [BEAT_W:0] skid_in;
-  logic [BEAT_W:0] skid_out;
-
-  assign skid_in = beat_r ? {1'b1, rec_beat1(fifo_head)} : {1'b0, rec_beat0(fifo_head)};
-  assign skid_accept = fifo_valid && skid_ready;
-  assign fifo_pop = skid_accept && beat_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_r <= 1'b0;
-    end else if (skid_accept) begin
-      beat_r <= !beat_r;
-    end
-  end
-
-  igz_skid #(
-      .WIDTH(BEAT_W + 1)
-  ) u_out (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fifo_valid),
-      .o_ready(skid_ready),
-      .i_data (skid_in),
-      .o_valid(o_cand_tvalid),
-      .i_ready(i_cand_tready),
-      .o_data (skid_out)
-  );
-
-  assign o_cand_tdata = skid_out[BEAT_W-1:0];
-  assign o_cand_tlast = skid_out[BEAT_W];
 
   // ==========================================================================
   // TRIGGER
   // ==========================================================================
-  logic [TRIG_W-1:0] trig_count_r;
-  logic              trig_r;
-  logic              trig_nxt;
-  logic              trig_pending_r;
+  logic [BEAMS-1:0][TRIG_W-1:0] trig_count_r;
+  logic [BEAMS-1:0]             trig_r;
+  logic [BEAMS-1:0]             trig_nxt;
+  logic [BEAMS-1:0]             trig_pending_r;
 
-  assign trig_nxt = !trig_r && (trig_count_r != '0);
+  always_comb begin
+    for (int b = 0; b < BEAMS; b++) begin
+      trig_nxt[b] = !trig_r[b] && (trig_count_r[b] != '0);
+    end
+  end
 
+  // Firings come from the swept beam, pulses drain in every beam
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trig_count_r <= '0;
-      trig_r <= 1'b0;
-      trig_pending_r <= 1'b0;
+      trig_r <= '0;
+      trig_pending_r <= '0;
     end else begin
-      trig_count_r <= trig_count_r + TRIG_W'(fire_num) - TRIG_W'(trig_nxt);
+      for (int b = 0; b < BEAMS; b++) begin
+        trig_count_r[b] <= trig_count_r[b] +
+            ((beam_now == beam_t'(b)) ? TRIG_W'(fire_num) : '0) - TRIG_W'(trig_nxt[b]);
+      end
       trig_r <= trig_nxt;
       trig_pending_r <= table_unfired;
     end
   end
 
-  assign o_trig = BEAMS'(trig_r);
-  assign o_trig_pending = BEAMS'(trig_pending_r);
+  assign o_trig = trig_r;
+  assign o_trig_pending = trig_pending_r;
   assign o_plan_done = plan_done_r;
-  assign o_storm = BEAMS'(storm_r);
+  assign o_storm = storm_r;
 
   // ==========================================================================
   // EVENTS
   // ==========================================================================
-  clus_ev_t ev_r;
+  clus_ev_t [BEAMS-1:0] ev_nxt;
+  clus_ev_t [BEAMS-1:0] ev_r;
+
+  always_comb begin
+    for (int b = 0; b < BEAMS; b++) begin
+      ev_nxt[b] = '0;
+      ev_nxt[b].trigger = trig_nxt[b];
+      if (beam_now == beam_t'(b)) begin
+        ev_nxt[b].cluster = cluster_open;
+        ev_nxt[b].record = fifo_push;
+        ev_nxt[b].truncated = close_valid && close_rec.flags.truncated;
+        ev_nxt[b].queue_drop = queue_drop;
+        ev_nxt[b].fifo_drop = fifo_drop;
+        ev_nxt[b].storm = storm_begins;
+        ev_nxt[b].storm_hit = hit_dropped;
+        ev_nxt[b].storm_start = storm_begins;
+        ev_nxt[b].storm_end = storm_end_now;
+        ev_nxt[b].cand_avail = fifo_push;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_r <= '0;
     end else begin
-      ev_r.cluster <= cluster_open;
-      ev_r.trigger <= trig_nxt;
-      ev_r.record <= fifo_push;
-      ev_r.truncated <= close_valid && close_rec.flags.truncated;
-      ev_r.queue_drop <= queue_drop;
-      ev_r.fifo_drop <= fifo_drop;
-      ev_r.storm <= storm_begins;
-      ev_r.storm_hit <= hit_dropped;
-      ev_r.storm_start <= storm_begins;
-      ev_r.storm_end <= storm_end_now;
-      ev_r.cand_avail <= fifo_push;
+      ev_r <= ev_nxt;
     end
   end
 
-  assign o_ev[0] = ev_r;
-  for (genvar b = 1; b < BEAMS; b++) begin : g_beam_ev
-    assign o_ev[b] = '0;
-  end
-
+  assign o_ev = ev_r;
 
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
   // Input-side tracking of the batch, for the hit contract
-  time_t in_batch_t_r;
-  logic  in_batch_seen_r;
-  logic  in_batch_open_r;
-  logic  out_beat_r;
+  time_t            in_batch_t_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // checked at BEAMS > 1
+  beam_t            in_batch_beam_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             in_batch_seen_r;
+  logic             in_batch_open_r;
+  time_t            in_start_t_r    [BEAMS];
+  logic [BEAMS-1:0] in_start_seen_r;
+  time_t            in_start_t;
+  logic             in_start_seen;
+  logic             out_beat_r;
+  logic [TRIG_W-1:0] trig_count_now;
+
+  always_comb begin
+    trig_count_now = trig_count_r[0];
+    for (int b = 1; b < BEAMS; b++) begin
+      if (beam_now == beam_t'(b)) begin
+        trig_count_now = trig_count_r[b];
+      end
+    end
+    in_start_t = in_start_t_r[0];
+    in_start_seen = in_start_seen_r[0];
+    for (int b = 1; b < BEAMS; b++) begin
+      if (i_batch.tags.beam == beam_t'(b)) begin
+        in_start_t = in_start_t_r[b];
+        in_start_seen = in_start_seen_r[b];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_batch_seen_r <= 1'b0;
       in_batch_open_r <= 1'b0;
+      in_start_seen_r <= '0;
       out_beat_r <= 1'b0;
     end else begin
       if (i_batch_valid) begin
         in_batch_t_r <= i_batch.tags.t;
+        in_batch_beam_r <= i_batch.tags.beam;
         in_batch_seen_r <= 1'b1;
         in_batch_open_r <= !i_batch.last;
+        for (int b = 0; b < BEAMS; b++) begin
+          if ((BEAMS == 1) || (i_batch.tags.beam == beam_t'(b))) begin
+            in_start_t_r[b] <= i_batch.tags.t;
+            in_start_seen_r[b] <= 1'b1;
+          end
+        end
       end
       if (o_cand_tvalid && i_cand_tready) begin
         out_beat_r <= !out_beat_r;
@@ -583,17 +691,16 @@ module igz_clus
   ) && !time_before(
       in_batch_t_r + time_t'(LANES - 1), i_hit.t
   )));
+  // Batches of one beam never go back in time
   a_batch_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_batch_valid && !i_batch.last && in_batch_seen_r) |->
+      (i_batch_valid && !i_batch.last && (BEAMS > 1 ? in_start_seen : in_batch_seen_r)) |->
       !time_before(
-      i_batch.tags.t, in_batch_t_r
+      i_batch.tags.t, (BEAMS > 1) ? in_start_t : in_batch_t_r
   ));
-  a_trig_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig[0] |=> !o_trig[0]);
   a_trig_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (trig_count_r + TRIG_W'(fire_num)) >= trig_count_r);
+      (trig_count_now + TRIG_W'(fire_num)) >= trig_count_now);
   a_push_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close_valid && storm_push));
   a_cand_hold :
@@ -607,7 +714,38 @@ module igz_clus
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cand_tvalid |-> (o_cand_tlast == out_beat_r));
   a_storm_no_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) storm_r |-> !table_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) storm_now |-> !table_hit);
+
+  // Sweeps of different beams meet only at batch boundaries
+  if (BEAMS > 1) begin : g_beam_check
+    a_hit_beam :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hit_valid |-> (i_hit.beam == in_batch_beam_r));
+    a_start_between :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_batch_valid && !i_batch.last) |-> !in_batch_open_r);
+    a_end_beam :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_batch_valid && i_batch.last && in_batch_open_r) |->
+        (i_batch.tags.beam == in_batch_beam_r));
+    a_swept_beam :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (event_pop && (event_head.kind != EV_START)) |-> (event_head.beam == beam_now));
+    a_beam_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_hit_valid || i_batch_valid) |->
+        (32'(i_hit_valid ? i_hit.beam : i_batch.tags.beam) < BEAMS));
+  end
+
+  // Each beam's trigger keeps the pulse rules on its own
+  for (genvar b = 0; b < BEAMS; b++) begin : g_trig_check
+    a_trig_spaced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig[b] |=> !o_trig[b]);
+    a_trig_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig[b] |-> $past(
+        trig_count_r[b] != '0
+    ));
+  end
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // Release queue of closed records, kept sorted by best time and DM.
 module igz_clus_release
   import igz_pkg::*;
-(
+#(
+    parameter int unsigned BEAMS = 1
+) (
     input  logic  i_clk,
     input  logic  i_rst_n,
     // PUSH
@@ -14,7 +16,12 @@ module igz_clus_release
     input  time_t i_horizon,
     output logic  o_pop_valid,
     output rec_t  o_pop_rec,
-    output logic  o_due
+    output logic  o_due,
+    // BEAM CONTEXT
+    input  logic  i_swap_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
+    input  beam_t i_swap_beam
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned ENTRIES = RELEASE_ENTRIES;
@@ -63,9 +70,78 @@ module igz_clus_release
     end
   end
 
+  // ==========================================================================
+  // BEAM CONTEXTS
+  // ==========================================================================
+  // As for the cluster table, the live queue is the swept beam's and the others
+  // are parked in flop banks, swapped in one cycle while no record moves.
+  typedef slot_t [ENTRIES-1:0] slots_t;
+
+  logic   swap;
+  beam_t  beam_now;
+  vec_t   load_valid;
+  slots_t load_slots;
+
+  if (BEAMS > 1) begin : g_banks
+    vec_t   bank_valid_r[BEAMS];
+    slots_t bank_slots_r[BEAMS];
+    slots_t save_slots;
+    beam_t  beam_r;
+
+    assign swap = i_swap_valid;
+    assign beam_now = beam_r;
+
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        save_slots[i] = slot_r[i];
+      end
+      load_valid = bank_valid_r[0];
+      load_slots = bank_slots_r[0];
+      for (int b = 1; b < BEAMS; b++) begin
+        if (i_swap_beam == beam_t'(b)) begin
+          load_valid = bank_valid_r[b];
+          load_slots = bank_slots_r[b];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beam_r <= '0;
+        for (int b = 0; b < BEAMS; b++) begin
+          bank_valid_r[b] <= '0;
+        end
+      end else if (swap) begin
+        beam_r <= i_swap_beam;
+        for (int b = 0; b < BEAMS; b++) begin
+          if (beam_r == beam_t'(b)) begin
+            bank_valid_r[b] <= valid_r;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (swap) begin
+        for (int b = 0; b < BEAMS; b++) begin
+          if (beam_r == beam_t'(b)) begin
+            bank_slots_r[b] <= save_slots;
+          end
+        end
+      end
+    end
+  end else begin : g_single
+    assign swap = 1'b0;
+    assign beam_now = '0;
+    assign load_valid = '0;
+    assign load_slots = '0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+    end else if (swap) begin
+      valid_r <= load_valid;
     end else if (push) begin
       valid_r <= {valid_r[ENTRIES-2:0], 1'b1};
     end else if (pop) begin
@@ -74,7 +150,11 @@ module igz_clus_release
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (swap) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        slot_r[i] <= load_slots[i];
+      end
+    end else if (push) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (goes_before[i]) begin
           if (i == 0) begin
@@ -97,15 +177,33 @@ module igz_clus_release
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  slot_t last_out_r;
-  logic  last_out_valid_r;
+  // Last record released, per beam
+  slot_t            last_out_r      [BEAMS];
+  logic [BEAMS-1:0] last_out_valid_r;
+  slot_t            last_out;
+  logic             last_out_valid;
+
+  always_comb begin
+    last_out = last_out_r[0];
+    last_out_valid = last_out_valid_r[0];
+    for (int b = 1; b < BEAMS; b++) begin
+      if (beam_now == beam_t'(b)) begin
+        last_out = last_out_r[b];
+        last_out_valid = last_out_valid_r[b];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_out_valid_r <= 1'b0;
+      last_out_valid_r <= '0;
     end else if (pop) begin
-      last_out_valid_r <= 1'b1;
-      last_out_r <= slot_r[0];
+      for (int b = 0; b < BEAMS; b++) begin
+        if (beam_now == beam_t'(b)) begin
+          last_out_valid_r[b] <= 1'b1;
+          last_out_r[b] <= slot_r[0];
+        end
+      end
     end
   end
 
@@ -119,9 +217,17 @@ module igz_clus_release
       slot_r[1], slot_r[0]
   ));
   a_never_backward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && last_out_valid_r) |-> key_less(
-      last_out_r, slot_r[0]
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && last_out_valid) |-> key_less(
+      last_out, slot_r[0]
   ));
+  if (BEAMS > 1) begin : g_swap_check
+    a_swap_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_swap_valid |-> (!i_push_valid && !i_release_en));
+  end else begin : g_swap_check
+    a_no_swap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_swap_valid);
+  end
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // Sixteen-entry cluster table with parallel friend compare, merge and close.
 module igz_clus_table
   import igz_pkg::*;
-(
+#(
+    parameter int unsigned BEAMS = 1
+) (
     input  logic             i_clk,
     input  logic             i_rst_n,
     // LIMITS
@@ -15,6 +17,11 @@ module igz_clus_table
     input  logic             i_end_valid,
     input  time_t            i_end_time,     // last sample time of the batch
     output logic             o_idle,
+    // BEAM CONTEXT
+    input  logic             i_swap_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
+    input  beam_t            i_swap_beam,
+    /* verilator lint_on UNUSEDSIGNAL */
     // CLOSED RECORDS
     output logic             o_close_valid,
     output rec_t             o_close_rec,
@@ -22,7 +29,7 @@ module igz_clus_table
     // STATUS
     output logic             o_open,
     output logic  [     4:0] o_fire_num,
-    output logic             o_unfired,
+    output logic [BEAMS-1:0] o_unfired,
     output logic             o_min_valid,
     output time_t            o_min_first,
     output logic             o_settled
@@ -162,7 +169,7 @@ module igz_clus_table
   logic              open_r;
   vec_t              fire_vec_r;
   logic              victim_fire_r;
-  logic              unfired_r;
+  logic  [BEAMS-1:0] unfired_r;
 
   // Earliest-first search
   min_t              min_part_r                     [  PARTS];
@@ -354,6 +361,99 @@ module igz_clus_table
   assign pick_idx = encode(pick);
 
   // ==========================================================================
+  // BEAM CONTEXTS
+  // ==========================================================================
+  // At BEAMS > 1 the live table belongs to the beam being swept, and the other
+  // beams are parked in flop banks. A swap saves the live table into the bank
+  // of its beam and loads the bank of the next beam in one cycle, while the
+  // table is idle. Banks of flops that only load and hold cost far less than
+  // a table per beam, which would repeat the compare, merge and earliest-first
+  // trees (most of the unit's logic), and they keep the 96 MHz paths of the
+  // single table. Each beam has its own bank, so no renaming is needed, at the
+  // price of one bank that idles beside the live table.
+  typedef struct packed {
+    vec_t valid;
+    vec_t fired;
+    age_t older;
+  } ctx_ctl_t;
+
+  typedef struct packed {
+    logic [ENTRIES-1:0][TIME_W-1:0] first;
+    logic [ENTRIES-1:0][TIME_W-1:0] last;
+    logic [ENTRIES-1:0][DM_W-1:0]   dm_lo;
+    logic [ENTRIES-1:0][DM_W-1:0]   dm_hi;
+    logic [ENTRIES-1:0][SIZE_W-1:0] size;
+    hit_t [ENTRIES-1:0]             best;
+  } ctx_data_t;
+
+  logic      swap;
+  beam_t     beam_now;
+  ctx_ctl_t  load_ctl;
+  ctx_data_t load_data;
+
+  if (BEAMS > 1) begin : g_banks
+    ctx_ctl_t  bank_ctl_r [BEAMS];
+    ctx_data_t bank_data_r[BEAMS];
+    ctx_ctl_t  save_ctl;
+    ctx_data_t save_data;
+    beam_t     beam_r;
+
+    assign swap = i_swap_valid;
+    assign beam_now = beam_r;
+    assign save_ctl = '{valid: valid_r, fired: fired_r, older: older_r};
+
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        save_data.first[i] = first_r[i];
+        save_data.last[i]  = last_r[i];
+        save_data.dm_lo[i] = dm_lo_r[i];
+        save_data.dm_hi[i] = dm_hi_r[i];
+        save_data.size[i]  = size_r[i];
+        save_data.best[i]  = best_r[i];
+      end
+      load_ctl  = bank_ctl_r[0];
+      load_data = bank_data_r[0];
+      for (int b = 1; b < BEAMS; b++) begin
+        if (i_swap_beam == beam_t'(b)) begin
+          load_ctl  = bank_ctl_r[b];
+          load_data = bank_data_r[b];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beam_r <= '0;
+        for (int b = 0; b < BEAMS; b++) begin
+          bank_ctl_r[b] <= '0;
+        end
+      end else if (swap) begin
+        beam_r <= i_swap_beam;
+        for (int b = 0; b < BEAMS; b++) begin
+          if (beam_r == beam_t'(b)) begin
+            bank_ctl_r[b] <= save_ctl;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (swap) begin
+        for (int b = 0; b < BEAMS; b++) begin
+          if (beam_r == beam_t'(b)) begin
+            bank_data_r[b] <= save_data;
+          end
+        end
+      end
+    end
+  end else begin : g_single
+    assign swap = 1'b0;
+    assign beam_now = '0;
+    assign load_ctl = '0;
+    assign load_data = '0;
+  end
+
+  // ==========================================================================
   // CONTROL
   // ==========================================================================
   logic live_r;
@@ -457,6 +557,12 @@ module igz_clus_table
         valid_r <= valid_r & ~pick;
         close_due_r <= close_due_r & ~pick;
       end
+
+      if (swap) begin
+        valid_r <= load_ctl.valid;
+        fired_r <= load_ctl.fired;
+        older_r <= load_ctl.older;
+      end
     end
   end
 
@@ -480,6 +586,15 @@ module igz_clus_table
               merged_size[SIZE_W-1:0];
           best_r[i] <= merged_best;
         end
+      end
+    end else if (swap) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        first_r[i] <= load_data.first[i];
+        last_r[i]  <= load_data.last[i];
+        dm_lo_r[i] <= load_data.dm_lo[i];
+        dm_hi_r[i] <= load_data.dm_hi[i];
+        size_r[i]  <= load_data.size[i];
+        best_r[i]  <= load_data.best[i];
       end
     end
   end
@@ -542,11 +657,16 @@ module igz_clus_table
     end
   end
 
+  // The flag of a parked beam keeps the value it had when it was swapped out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unfired_r <= 1'b0;
+      unfired_r <= '0;
     end else begin
-      unfired_r <= |(valid_r & ~fired_r);
+      for (int b = 0; b < BEAMS; b++) begin
+        if (beam_now == beam_t'(b)) begin
+          unfired_r[b] <= |(valid_r & ~fired_r);
+        end
+      end
     end
   end
 
@@ -608,7 +728,7 @@ module igz_clus_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r <= '0;
-    end else if (write_hit || write_close || (state_r == ST_END_CMP)) begin
+    end else if (write_hit || write_close || (state_r == ST_END_CMP) || swap) begin
       settle_r <= '0;
     end else if (settle_r != 2'd2) begin
       settle_r <= settle_r + 1'b1;
@@ -658,6 +778,16 @@ module igz_clus_table
   assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_ready);
   a_none_taken_after_reset :
   assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !accept);
+  // A swap moves a quiet table, with no command and no result in flight
+  if (BEAMS > 1) begin : g_swap_check
+    a_swap_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_swap_valid |-> ((state_r == ST_IDLE) && o_settled && !i_hit_valid && !i_end_valid &&
+        !close_valid_r && !open_r && (fire_vec_r == '0) && !victim_fire_r));
+  end else begin : g_swap_check
+    a_no_swap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_swap_valid);
+  end
 `endif
 
 endmodule

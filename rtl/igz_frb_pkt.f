@@ -37,6 +37,7 @@ rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv
+rtl/igz_clus_cand.sv
 rtl/igz_clus.sv
 rtl/igz_core.sv
 rtl/igz_frb_pkt.sv

@@ -63,7 +63,9 @@ module fv_clus_release
       .i_horizon   (i_horizon),
       .o_pop_valid (pop_valid),
       .o_pop_rec   (pop_rec),
-      .o_due       (due)
+      .o_due       (due),
+      .i_swap_valid(1'b0),
+      .i_swap_beam ('0)
   );
 
   // Times lie in half the circle after WINDOW, where the wrap-safe compare is

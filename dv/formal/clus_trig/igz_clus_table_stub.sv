@@ -1,6 +1,8 @@
 module igz_clus_table
   import igz_pkg::*;
-(
+#(
+    parameter int unsigned BEAMS = 1
+) (
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  logic  [     7:0] i_w,
@@ -12,12 +14,14 @@ module igz_clus_table
     input  logic             i_end_valid,
     input  time_t            i_end_time,
     output logic             o_idle,
+    input  logic             i_swap_valid,
+    input  beam_t            i_swap_beam,
     output logic             o_close_valid,
     output rec_t             o_close_rec,
     output time_t            o_close_time,
     output logic             o_open,
     output logic  [     4:0] o_fire_num,
-    output logic             o_unfired,
+    output logic [BEAMS-1:0] o_unfired,
     output logic             o_min_valid,
     output time_t            o_min_first,
     output logic             o_settled

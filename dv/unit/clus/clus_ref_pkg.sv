@@ -51,6 +51,8 @@ package clus_ref_pkg;
   endfunction
 
   class clus_ref;
+    beam_t       beam;  // stamped on every record
+
     // Limits
     bit          loaded;
     bit          epoch;
@@ -91,7 +93,8 @@ package clus_ref_pkg;
     int          n_storm_ends;
     int          n_plan_done;
 
-    function new();
+    function new(int beam_index = 0);
+      beam = beam_t'(beam_index);
       reset();
     endfunction
 
@@ -171,6 +174,7 @@ package clus_ref_pkg;
       queued_t item;
       item.t = c.best.t;
       item.rec = '0;
+      item.rec.beam = beam;
       item.rec.count = c.best.count;
       item.rec.dm = c.best.dm;
       item.rec.width = c.best.width;
@@ -356,6 +360,7 @@ package clus_ref_pkg;
           queued_t item;
           item.t = storm_t;
           item.rec = '0;
+          item.rec.beam = beam;
           item.rec.count = storm_count;
           item.rec.size = 16'(length);
           item.rec.flags.storm = 1;
@@ -387,5 +392,85 @@ package clus_ref_pkg;
       end
     endfunction
   endclass
+
+  // RECORDS AS RECEIVED
+  typedef struct {
+    int     beam;
+    count_t count;
+    int     dm;
+    int     width;
+    int     snr;
+    int     size;
+    int     dm_lo;
+    int     dm_hi;
+    bit     storm;
+    bit     truncated;
+    bit     overflow;
+    bit     fill;
+    bit     epoch;
+  } cand_t;
+
+  // Record fields as laid out in the interface specification
+  function automatic cand_t decode(logic [63:0] b0, logic [63:0] b1);
+    cand_t c;
+    c.beam = b0[62:61];
+    c.count = b0[47:0];
+    c.dm = b0[57:48];
+    c.width = b0[60:58];
+    c.snr = b1[15:0];
+    c.size = b1[31:16];
+    c.storm = b1[32];
+    c.truncated = b1[33];
+    c.overflow = b1[34];
+    c.fill = b1[35];
+    c.epoch = b1[36];
+    c.dm_lo = b1[49:40];
+    c.dm_hi = b1[59:50];
+    return c;
+  endfunction
+
+  function automatic cand_t from_model(rec_t r);
+    cand_t c;
+    c.beam = r.beam;
+    c.count = r.count;
+    c.dm = r.dm;
+    c.width = r.width;
+    c.snr = r.snr;
+    c.size = r.size;
+    c.dm_lo = r.dm_lo;
+    c.dm_hi = r.dm_hi;
+    c.storm = r.flags.storm;
+    c.truncated = r.flags.truncated;
+    c.overflow = r.flags.overflow;
+    c.fill = r.flags.fill;
+    c.epoch = r.flags.epoch;
+    return c;
+  endfunction
+
+  function automatic string show(cand_t c);
+    return $sformatf(
+        "beam=%0d count=%0h dm=%0d w=%0d snr=%0d size=%0d dm=[%0d,%0d] st=%0b tr=%0b ov=%0b fi=%0b ep=%0b",
+        c.beam,
+        c.count,
+        c.dm,
+        c.width,
+        c.snr,
+        c.size,
+        c.dm_lo,
+        c.dm_hi,
+        c.storm,
+        c.truncated,
+        c.overflow,
+        c.fill,
+        c.epoch
+    );
+  endfunction
+
+  function automatic bit same_but_overflow(cand_t a, cand_t b);
+    return (a.beam == b.beam) && (a.count == b.count) && (a.dm == b.dm) && (a.width == b.width) &&
+        (a.snr == b.snr) && (a.size == b.size) && (a.dm_lo == b.dm_lo) &&
+        (a.dm_hi == b.dm_hi) && (a.storm == b.storm) && (a.truncated == b.truncated) &&
+        (a.fill == b.fill) && (a.epoch == b.epoch);
+  endfunction
 
 endpackage

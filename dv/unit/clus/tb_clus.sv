@@ -11,20 +11,6 @@ module tb_clus;
   localparam int SLOT = 16;  // cycles per DM in a sweep
   localparam longint COUNT_BASE = 48'h1234_0000_0000;
 
-  typedef struct {
-    count_t count;
-    int     dm;
-    int     width;
-    int     snr;
-    int     size;
-    int     dm_lo;
-    int     dm_hi;
-    bit     storm;
-    bit     truncated;
-    bit     overflow;
-    bit     fill;
-    bit     epoch;
-  } cand_t;
 
   // ==========================================================================
   // DUT AND SINK
@@ -63,6 +49,18 @@ module tb_clus;
       .o_plan_done   (plan_done),
       .o_storm       (storm),
       .o_ev          (ev)
+  );
+
+  // Four-beam cases on a BEAMS = 4 unit of their own, run after the single-beam ones
+  logic beams_start;
+  logic beams_done;
+  int   beams_errors;
+
+  clus_beams_bench u_beams (
+      .clk   (clk),
+      .start (beams_start),
+      .done  (beams_done),
+      .errors(beams_errors)
   );
 
   // Sink with random backpressure and a stall window
@@ -144,66 +142,6 @@ module tb_clus;
     n_ev_cand_avail = 0;
     n_plan_done = 0;
     have_beat0 = 0;
-  endfunction
-
-  // Record fields as laid out in the interface specification
-  function automatic cand_t decode(logic [63:0] b0, logic [63:0] b1);
-    cand_t c;
-    c.count = b0[47:0];
-    c.dm = b0[57:48];
-    c.width = b0[60:58];
-    c.snr = b1[15:0];
-    c.size = b1[31:16];
-    c.storm = b1[32];
-    c.truncated = b1[33];
-    c.overflow = b1[34];
-    c.fill = b1[35];
-    c.epoch = b1[36];
-    c.dm_lo = b1[49:40];
-    c.dm_hi = b1[59:50];
-    return c;
-  endfunction
-
-  function automatic cand_t from_model(rec_t r);
-    cand_t c;
-    c.count = r.count;
-    c.dm = r.dm;
-    c.width = r.width;
-    c.snr = r.snr;
-    c.size = r.size;
-    c.dm_lo = r.dm_lo;
-    c.dm_hi = r.dm_hi;
-    c.storm = r.flags.storm;
-    c.truncated = r.flags.truncated;
-    c.overflow = r.flags.overflow;
-    c.fill = r.flags.fill;
-    c.epoch = r.flags.epoch;
-    return c;
-  endfunction
-
-  function automatic string show(cand_t c);
-    return $sformatf(
-        "count=%0h dm=%0d w=%0d snr=%0d size=%0d dm=[%0d,%0d] st=%0b tr=%0b ov=%0b fi=%0b ep=%0b",
-        c.count,
-        c.dm,
-        c.width,
-        c.snr,
-        c.size,
-        c.dm_lo,
-        c.dm_hi,
-        c.storm,
-        c.truncated,
-        c.overflow,
-        c.fill,
-        c.epoch
-    );
-  endfunction
-
-  function automatic bit same_but_overflow(cand_t a, cand_t b);
-    return (a.count == b.count) && (a.dm == b.dm) && (a.width == b.width) &&
-        (a.snr == b.snr) && (a.size == b.size) && (a.dm_lo == b.dm_lo) &&
-        (a.dm_hi == b.dm_hi) && (a.storm == b.storm) && (a.truncated == b.truncated) &&
-        (a.fill == b.fill) && (a.epoch == b.epoch);
   endfunction
 
   always @(posedge clk) begin
@@ -837,6 +775,7 @@ module tb_clus;
   initial begin
     ref_model = new();
     errors = 0;
+    beams_start = 1'b0;
     epoch = 0;
     next_t = 32'hFFFF_FF00;  // the run crosses the time wrap
     gap_min = 8;
@@ -868,6 +807,10 @@ module tb_clus;
     gap_max = 4;
     t_random(100, 100);
     finish_test("random short gaps");
+
+    beams_start = 1'b1;
+    wait (beams_done);
+    errors += beams_errors;
 
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
