@@ -155,6 +155,7 @@ module igz_clus
 
   // Beam being swept
   beam_t                 beam_now;
+  beam_t                 swap_bank;
   logic                  beam_change;
   logic                  swap;
 
@@ -192,20 +193,57 @@ module igz_clus
   assign table_hit = event_pop && (event_head.kind == EV_HIT) && !hit_dropped;
   assign table_end = event_pop && (event_head.kind == EV_END);
 
+  // The table and the release queue park every beam but the swept one in
+  // BEAMS - 1 banks. The incoming beam frees its bank, which takes the
+  // outgoing beam, so the map changes at every swap.
   if (BEAMS > 1) begin : g_beam
     beam_t beam_r;
+    beam_t bank_of_r[BEAMS];  // bank of each parked beam
+
+    always_comb begin
+      swap_bank = bank_of_r[0];
+      for (int b = 1; b < BEAMS; b++) begin
+        if (event_head.beam == beam_t'(b)) begin
+          swap_bank = bank_of_r[b];
+        end
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         beam_r <= '0;
+        bank_of_r[0] <= '0;
+        for (int b = 1; b < BEAMS; b++) begin
+          bank_of_r[b] <= beam_t'(b - 1);
+        end
       end else if (swap) begin
         beam_r <= event_head.beam;
+        for (int b = 0; b < BEAMS; b++) begin
+          if (beam_r == beam_t'(b)) begin
+            bank_of_r[b] <= swap_bank;
+          end
+        end
       end
     end
 
     assign beam_now = beam_r;
+
+`ifndef SYNTHESIS
+    // Parked beams hold distinct banks
+    for (genvar b = 0; b < BEAMS; b++) begin : g_map_check
+      for (genvar c = b + 1; c < BEAMS; c++) begin : g_pair
+        a_banks_apart :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            ((beam_r != beam_t'(b)) && (beam_r != beam_t'(c))) |-> (bank_of_r[b] != bank_of_r[c]));
+      end
+      a_bank_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (beam_r != beam_t'(b)) |-> (32'(bank_of_r[b]) < BEAMS - 1));
+    end
+`endif
   end else begin : g_single
-    assign beam_now = '0;
+    assign beam_now  = '0;
+    assign swap_bank = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -432,6 +470,7 @@ module igz_clus
       .o_idle       (table_idle),
       .i_swap_valid (swap),
       .i_swap_beam  (event_head.beam),
+      .i_swap_bank  (swap_bank),
       .o_close_valid(close_valid),
       .o_close_rec  (close_rec),
       .o_close_time (close_time),
@@ -489,7 +528,8 @@ module igz_clus
       .o_pop_rec   (pop_rec),
       .o_due       (release_due),
       .i_swap_valid(swap),
-      .i_swap_beam (event_head.beam)
+      .i_swap_beam (event_head.beam),
+      .i_swap_bank (swap_bank)
   );
 
   // ==========================================================================

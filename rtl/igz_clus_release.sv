@@ -20,7 +20,8 @@ module igz_clus_release
     // BEAM CONTEXT
     input  logic  i_swap_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
-    input  beam_t i_swap_beam
+    input  beam_t i_swap_beam,
+    input  beam_t i_swap_bank  // bank that parks the incoming beam
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -74,7 +75,8 @@ module igz_clus_release
   // BEAM CONTEXTS
   // ==========================================================================
   // As for the cluster table, the live queue is the swept beam's and the others
-  // are parked in flop banks, swapped in one cycle while no record moves.
+  // are parked in BEAMS - 1 flop banks, exchanged in one cycle while no record
+  // moves.
   typedef slot_t [ENTRIES-1:0] slots_t;
 
   logic   swap;
@@ -83,8 +85,10 @@ module igz_clus_release
   slots_t load_slots;
 
   if (BEAMS > 1) begin : g_banks
-    vec_t   bank_valid_r[BEAMS];
-    slots_t bank_slots_r[BEAMS];
+    localparam int unsigned BANKS = BEAMS - 1;
+
+    vec_t   bank_valid_r[BANKS];
+    slots_t bank_slots_r[BANKS];
     slots_t save_slots;
     beam_t  beam_r;
 
@@ -97,10 +101,10 @@ module igz_clus_release
       end
       load_valid = bank_valid_r[0];
       load_slots = bank_slots_r[0];
-      for (int b = 1; b < BEAMS; b++) begin
-        if (i_swap_beam == beam_t'(b)) begin
-          load_valid = bank_valid_r[b];
-          load_slots = bank_slots_r[b];
+      for (int k = 1; k < BANKS; k++) begin
+        if (i_swap_bank == beam_t'(k)) begin
+          load_valid = bank_valid_r[k];
+          load_slots = bank_slots_r[k];
         end
       end
     end
@@ -108,14 +112,14 @@ module igz_clus_release
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         beam_r <= '0;
-        for (int b = 0; b < BEAMS; b++) begin
-          bank_valid_r[b] <= '0;
+        for (int k = 0; k < BANKS; k++) begin
+          bank_valid_r[k] <= '0;
         end
       end else if (swap) begin
         beam_r <= i_swap_beam;
-        for (int b = 0; b < BEAMS; b++) begin
-          if (beam_r == beam_t'(b)) begin
-            bank_valid_r[b] <= valid_r;
+        for (int k = 0; k < BANKS; k++) begin
+          if (i_swap_bank == beam_t'(k)) begin
+            bank_valid_r[k] <= valid_r;
           end
         end
       end
@@ -123,9 +127,9 @@ module igz_clus_release
 
     always_ff @(posedge i_clk) begin
       if (swap) begin
-        for (int b = 0; b < BEAMS; b++) begin
-          if (beam_r == beam_t'(b)) begin
-            bank_slots_r[b] <= save_slots;
+        for (int k = 0; k < BANKS; k++) begin
+          if (i_swap_bank == beam_t'(k)) begin
+            bank_slots_r[k] <= save_slots;
           end
         end
       end

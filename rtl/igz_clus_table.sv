@@ -21,6 +21,7 @@ module igz_clus_table
     input  logic             i_swap_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
     input  beam_t            i_swap_beam,
+    input  beam_t            i_swap_bank,    // bank that parks the incoming beam
     /* verilator lint_on UNUSEDSIGNAL */
     // CLOSED RECORDS
     output logic             o_close_valid,
@@ -364,13 +365,13 @@ module igz_clus_table
   // BEAM CONTEXTS
   // ==========================================================================
   // At BEAMS > 1 the live table belongs to the beam being swept, and the other
-  // beams are parked in flop banks. A swap saves the live table into the bank
-  // of its beam and loads the bank of the next beam in one cycle, while the
-  // table is idle. Banks of flops that only load and hold cost far less than
-  // a table per beam, which would repeat the compare, merge and earliest-first
-  // trees (most of the unit's logic), and they keep the 96 MHz paths of the
-  // single table. Each beam has its own bank, so no renaming is needed, at the
-  // price of one bank that idles beside the live table.
+  // beams are parked in BEAMS - 1 flop banks. A swap exchanges the live table
+  // with the bank of the incoming beam in one cycle, while the table is idle,
+  // and the outgoing beam is parked in that bank (the clusterer keeps the map).
+  // Banks that only load and hold cost about 3,700 flops each and no logic,
+  // where a table per beam would repeat the compare, merge and earliest-first
+  // trees that make up most of the unit's cells. The live table also keeps
+  // the single-beam paths at 96 MHz, with one more mux on its load input.
   typedef struct packed {
     vec_t valid;
     vec_t fired;
@@ -392,8 +393,10 @@ module igz_clus_table
   ctx_data_t load_data;
 
   if (BEAMS > 1) begin : g_banks
-    ctx_ctl_t  bank_ctl_r [BEAMS];
-    ctx_data_t bank_data_r[BEAMS];
+    localparam int unsigned BANKS = BEAMS - 1;
+
+    ctx_ctl_t  bank_ctl_r [BANKS];
+    ctx_data_t bank_data_r[BANKS];
     ctx_ctl_t  save_ctl;
     ctx_data_t save_data;
     beam_t     beam_r;
@@ -413,10 +416,10 @@ module igz_clus_table
       end
       load_ctl  = bank_ctl_r[0];
       load_data = bank_data_r[0];
-      for (int b = 1; b < BEAMS; b++) begin
-        if (i_swap_beam == beam_t'(b)) begin
-          load_ctl  = bank_ctl_r[b];
-          load_data = bank_data_r[b];
+      for (int k = 1; k < BANKS; k++) begin
+        if (i_swap_bank == beam_t'(k)) begin
+          load_ctl  = bank_ctl_r[k];
+          load_data = bank_data_r[k];
         end
       end
     end
@@ -424,14 +427,14 @@ module igz_clus_table
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         beam_r <= '0;
-        for (int b = 0; b < BEAMS; b++) begin
-          bank_ctl_r[b] <= '0;
+        for (int k = 0; k < BANKS; k++) begin
+          bank_ctl_r[k] <= '0;
         end
       end else if (swap) begin
         beam_r <= i_swap_beam;
-        for (int b = 0; b < BEAMS; b++) begin
-          if (beam_r == beam_t'(b)) begin
-            bank_ctl_r[b] <= save_ctl;
+        for (int k = 0; k < BANKS; k++) begin
+          if (i_swap_bank == beam_t'(k)) begin
+            bank_ctl_r[k] <= save_ctl;
           end
         end
       end
@@ -439,9 +442,9 @@ module igz_clus_table
 
     always_ff @(posedge i_clk) begin
       if (swap) begin
-        for (int b = 0; b < BEAMS; b++) begin
-          if (beam_r == beam_t'(b)) begin
-            bank_data_r[b] <= save_data;
+        for (int k = 0; k < BANKS; k++) begin
+          if (i_swap_bank == beam_t'(k)) begin
+            bank_data_r[k] <= save_data;
           end
         end
       end

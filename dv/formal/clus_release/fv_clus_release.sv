@@ -65,7 +65,8 @@ module fv_clus_release
       .o_pop_rec   (pop_rec),
       .o_due       (due),
       .i_swap_valid(1'b0),
-      .i_swap_beam ('0)
+      .i_swap_beam ('0),
+      .i_swap_bank ('0)
   );
 
   // Times lie in half the circle after WINDOW, where the wrap-safe compare is

@@ -16,6 +16,7 @@ module igz_clus_table
     output logic             o_idle,
     input  logic             i_swap_valid,
     input  beam_t            i_swap_beam,
+    input  beam_t            i_swap_bank,
     output logic             o_close_valid,
     output rec_t             o_close_rec,
     output time_t            o_close_time,

@@ -424,7 +424,7 @@ module clus_beams_bench
       j = 0;
       skipped = 0;
       skipped_overflow = 0;
-      foreach (got[b][i]) begin
+      for (int i = 0; i < got[b].size(); i++) begin
         while ((j < m.records.size()) && !same_but_overflow(got[b][i], from_model(m.records[j])
                )) begin
           skipped = 1;
@@ -611,6 +611,14 @@ module clus_beams_bench
     end
     if (n_ev_fifo_drop[0] == 0) fail("stall flood: beam 0 never filled its FIFO");
     check_round_robin("stall flood");
+    // Beam 0's next record carries OVERFLOW, whichever beam sends first
+    for (int r = 0; r < 3; r++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        hits[b].delete();
+        hits[b].push_back(make_hit(b, next_t[b] + 1, 5 + b, 250));
+      end
+      run_round(hits);
+    end
     finish_test("beams stall flood");
   endtask
 
@@ -700,9 +708,47 @@ module clus_beams_bench
                                      $urandom_range(60, 40)));
         end
       end
+      // Now and then the sink stalls for a few rounds
+      if (!sink_hold && ($urandom_range(30) == 0)) sink_hold = 1;
+      else if (sink_hold && ($urandom_range(4) == 0)) sink_hold = 0;
       run_round(hits, 1, 2);
       if (r % 10 == 9) check_quiet($sformatf("beams random round %0d", r));
     end
+    sink_hold = 0;
+  endtask
+
+  // Reset with clusters open and records queued in parked beams, then a clean
+  // run that must see none of them
+  task automatic t_reset_mid();
+    hit_t hits[BEAMS][$];
+    new_plan(6, 3, 40, 1000, 2);
+    ready_pct = 20;
+    for (int r = 0; r < 3; r++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        hits[b].delete();
+        for (int d = 0; d < 5; d++) hits[b].push_back(make_hit(b, next_t[b] + (d % 4), 6 * d, 90));
+      end
+      run_round(hits);
+    end
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int b = 0; b < BEAMS; b++) ref_model[b].reset();
+    plan_loaded = 0;
+    want_plan_done = 0;
+    clear_counts();
+    ready_pct = 100;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    epoch = !epoch;
+    for (int r = 0; r < 4; r++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        hits[b].delete();
+        if ((r + b) % 2 == 0) hits[b].push_back(make_hit(b, next_t[b] + 2, 3 * b + r, 120));
+      end
+      run_round(hits);
+      check_quiet($sformatf("reset round %0d", r));
+    end
+    finish_test("beams reset");
   endtask
 
   // ==========================================================================
@@ -736,6 +782,7 @@ module clus_beams_bench
     t_stall_flood();
     t_round_robin();
     t_trigger_burst();
+    t_reset_mid();
     for (int r = 0; r < 3; r++) begin
       t_random(120, (r == 2) ? 30 : 90);
       finish_test($sformatf("beams random %0d", r));
