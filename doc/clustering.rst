@@ -326,6 +326,44 @@ Record fields
      - best member's epoch bit
      - epoch bit of the start batch
 
+Four beams
+----------
+
+At ``BEAMS = 4`` the unit serves four beams. Their sweeps arrive one at a
+time, each framed by its own batch start and end events, and the hits and
+batch tags carry the beam. Every rule above applies to each beam on its own:
+the storm detector, the cluster table, the horizon, the release queue, the
+candidate FIFO, the overflow flag and the trigger. The plan limits, the event
+buffer and the candidate stream are shared.
+
+We keep one cluster table and one release queue in logic and park the other
+three beams in flop banks. A batch start of another beam waits until the table
+has settled. The live table and queue are then exchanged in one cycle with the
+bank of the incoming beam, and the outgoing beam takes that bank. A parked
+beam costs about 6,100 flops (3,700 for the table, 2,400 for the queue) and no
+logic, far less than another table with its compare and merge trees.
+
+The plan switches once, at the first batch event of the new epoch, whatever
+its beam. The units upstream send every old-epoch sweep before the first
+new-epoch one.
+
+The four 32-record FIFOs share one two-port RAM, addressed by beam and
+pointer. The read-out takes the first beam holding a record in round-robin
+order after the beam it served last, so a beam with records waits for at most
+three records of other beams. A record leaves its FIFO when it is read into the
+RAM's output register, where it waits until its second beat is taken. With
+the sink stalled, each FIFO holds 32 records of its beam and the output stage
+two more of any beam. A beam whose FIFO is full drops only its own records, and
+only its own next record carries ``OVERFLOW``. Record beat 0 bits 62:61 carry
+the beam.
+
+Each beam has its own pending trigger count, and ``o_trig[b]`` follows the
+rule of *Trigger* on its own, so pulses of different beams may coincide.
+``o_trig_pending[b]`` of a parked beam keeps the value it had when the beam was
+parked. ``o_storm`` and ``o_ev`` have one entry per beam. Apart from
+``trigger``, every event belongs to the beam being swept, so only trigger
+events of several beams can fire in one cycle.
+
 Ports
 -----
 
@@ -358,24 +396,24 @@ Ports
      - candidate records, two beats each
    * - ``o_trig``
      - out
-     - 1
-     - one-cycle pulse per cluster
+     - ``BEAMS``
+     - one-cycle pulse per cluster, per beam
    * - ``o_trig_pending``
      - out
-     - 1
-     - an open cluster has not fired
+     - ``BEAMS``
+     - an open cluster of the beam has not fired
    * - ``o_plan_done``
      - out
      - 1
      - pulse when the unit has switched to a new plan
    * - ``o_storm``
      - out
-     - 1
-     - high during a storm
+     - ``BEAMS``
+     - high during a storm of the beam
    * - ``o_ev``
      - out
-     - ``clus_ev_t``
-     - counter and interrupt events, one pulse each
+     - ``BEAMS`` x ``clus_ev_t``
+     - counter and interrupt events of each beam, one pulse each
 
 .. list-table:: Events
    :header-rows: 1
@@ -406,8 +444,8 @@ Ports
 Reset
 -----
 
-Reset empties the event buffer, the table, the release queue and the FIFO,
-clears the storm state, the pending triggers, the overflow flag and the
+Reset empties the event buffer, the table, the release queue, the parked
+beams and the FIFOs, clears the storm state, the pending triggers, the overflow flag and the
 loaded plan. ``o_cand_tvalid``, ``o_trig`` and every event are low during
 reset. The event buffer takes no hit or batch event in the first cycle after
 reset. None can come then, because the S/N unit leaves reset at the same edge,
@@ -461,3 +499,33 @@ no others, have been sent.
    * - ``random``
      - five runs of 100 to 150 batches with random pulses, noise, RFI bursts,
        plan changes and backpressure, one with batches back to back
+
+The four-beam cases run on a ``BEAMS = 4`` unit of their own, with one
+reference model per beam, in the same testbench. Sweeps go upward in DM and
+the beams take turns in a random order. The records of each beam are compared
+with its model as above, and the triggers, pending flags, storm flags and
+events per beam.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - ``beams interleaved``
+     - pulses in every beam, two beams with the same times and DMs
+   * - ``beams storm``
+     - a storm in one beam while the others carry pulses
+   * - ``beams stall flood``
+     - sink stalled while one beam floods just under the storm limit, so its
+       FIFO drops and the others keep every record, then one record per beam
+   * - ``beams round robin``
+     - records of all beams behind a stalled sink, checked for round-robin
+       read-out
+   * - ``beams trigger burst``
+     - 16 clusters fire in each beam at batch ends close together, so pulses
+       of several beams coincide
+   * - ``beams reset``
+     - reset with clusters and records held in parked beams, then a clean run
+   * - ``beams random``
+     - three runs of 120 rounds with random pulses, noise, storms, plan
+       changes, skipped sweeps, backpressure and sink stalls

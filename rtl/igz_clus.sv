@@ -4,27 +4,27 @@ module igz_clus
 #(
     parameter int unsigned BEAMS = 1
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // FROM S/N
-    input  logic             i_hit_valid,
+    input  logic                  i_hit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hit_t             i_hit,
+    input  hit_t                  i_hit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             i_batch_valid,
+    input  logic                  i_batch_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // shared structs, a few fields are used
-    input  batch_ev_t        i_batch,
-    input  plan_t            i_plan,
+    input  batch_ev_t             i_batch,
+    input  plan_t                 i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
     // CANDIDATE STREAM
-    output logic             o_cand_tvalid,
-    input  logic             i_cand_tready,
-    output logic      [63:0] o_cand_tdata,
-    output logic             o_cand_tlast,
+    output logic                  o_cand_tvalid,
+    input  logic                  i_cand_tready,
+    output logic      [     63:0] o_cand_tdata,
+    output logic                  o_cand_tlast,
     // TRIGGER AND STATUS
     output logic      [BEAMS-1:0] o_trig,
     output logic      [BEAMS-1:0] o_trig_pending,
-    output logic             o_plan_done,
+    output logic                  o_plan_done,
     output logic      [BEAMS-1:0] o_storm,
     output clus_ev_t  [BEAMS-1:0] o_ev
 );
@@ -74,11 +74,11 @@ module igz_clus
   /* verilator lint_off UNUSEDSIGNAL */  // one beam: the beam field is not buffered
   event_t in_event;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   in_valid;
-  logic   in_ready;
+  logic in_valid;
+  logic in_ready;
   event_t event_head;
-  logic   event_valid;
-  logic   event_pop;
+  logic event_valid;
+  logic event_pop;
   logic [EVENT_W-1:0] event_data;
 
   always_comb begin
@@ -102,7 +102,7 @@ module igz_clus
     end
   end
 
-  assign in_valid = i_hit_valid || i_batch_valid;
+  assign in_valid   = i_hit_valid || i_batch_valid;
   assign event_head = event_t'($bits(event_t)'(event_data));
 
   igz_fifo #(
@@ -121,7 +121,6 @@ module igz_clus
       .o_level()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
 
   // ==========================================================================
   // PLAN
@@ -318,12 +317,12 @@ module igz_clus
   // ==========================================================================
   // STORM DETECTOR
   // ==========================================================================
-  logic   [   RUN_W-1:0] run_r         [BEAMS];
-  logic   [   RUN_W-1:0] quiet_r       [BEAMS];
-  logic   [LENGTH_W-1:0] length_r      [BEAMS];
+  logic   [   RUN_W-1:0] run_r             [BEAMS];
+  logic   [   RUN_W-1:0] quiet_r           [BEAMS];
+  logic   [LENGTH_W-1:0] length_r          [BEAMS];
   logic   [   BEAMS-1:0] storm_r;
-  time_t                 storm_t_r     [BEAMS];
-  count_t                storm_count_r [BEAMS];
+  time_t                 storm_t_r         [BEAMS];
+  count_t                storm_count_r     [BEAMS];
   logic   [   BEAMS-1:0] storm_epoch_r;
 
   logic                  storm_end_now;
@@ -359,8 +358,7 @@ module igz_clus
   assign quiet_inc = (&quiet_now) ? quiet_now : quiet_now + 1'b1;
   assign quiet_nxt = storm_quiet_batch ? quiet_inc : '0;
   assign length_inc = (&length_now) ? length_now : length_now + 1'b1;
-  assign storm_end_now = (seq_r == SQ_END_STORM) && storm_now &&
-      (quiet_nxt >= storm_batches_r);
+  assign storm_end_now = (seq_r == SQ_END_STORM) && storm_now && (quiet_nxt >= storm_batches_r);
   assign storm_push = storm_end_now;
 
   always_comb begin
@@ -431,15 +429,15 @@ module igz_clus
   // ==========================================================================
   // CLUSTER TABLE
   // ==========================================================================
-  hit_t             table_hit_data;
-  logic             close_valid;
-  rec_t             close_rec;
-  time_t            close_time;
-  logic             cluster_open;
-  logic       [4:0] fire_num;
-  logic [BEAMS-1:0] table_unfired;
-  logic             min_valid;
-  time_t            min_first;
+  hit_t              table_hit_data;
+  logic              close_valid;
+  rec_t              close_rec;
+  time_t             close_time;
+  logic              cluster_open;
+  logic  [      4:0] fire_num;
+  logic  [BEAMS-1:0] table_unfired;
+  logic              min_valid;
+  time_t             min_first;
 
   always_comb begin
     table_hit_data = '{
@@ -665,18 +663,18 @@ module igz_clus
   // ==========================================================================
 `ifndef SYNTHESIS
   // Input-side tracking of the batch, for the hit contract
-  time_t            in_batch_t_r;
+  time_t              in_batch_t_r;
   /* verilator lint_off UNUSEDSIGNAL */  // checked at BEAMS > 1
-  beam_t            in_batch_beam_r;
+  beam_t              in_batch_beam_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             in_batch_seen_r;
-  logic             in_batch_open_r;
-  time_t            in_start_t_r    [BEAMS];
-  logic [BEAMS-1:0] in_start_seen_r;
-  time_t            in_start_t;
-  logic             in_start_seen;
-  logic             out_beat_r;
-  logic [TRIG_W-1:0] trig_count_now;
+  logic               in_batch_seen_r;
+  logic               in_batch_open_r;
+  time_t              in_start_t_r    [BEAMS];
+  logic  [ BEAMS-1:0] in_start_seen_r;
+  time_t              in_start_t;
+  logic               in_start_seen;
+  logic               out_beat_r;
+  logic  [TRIG_W-1:0] trig_count_now;
 
   always_comb begin
     trig_count_now = trig_count_r[0];

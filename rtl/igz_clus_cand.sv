@@ -4,22 +4,22 @@ module igz_clus_cand
 #(
     parameter int unsigned BEAMS = 1
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic         i_clk,
+    input  logic         i_rst_n,
     // RECORDS IN
-    input  logic        i_push_valid,
+    input  logic         i_push_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // one beam: a single FIFO
-    input  beam_t       i_push_beam,
+    input  beam_t        i_push_beam,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // the beam is implied by the FIFO
-    input  rec_t        i_push_rec,
+    input  rec_t         i_push_rec,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        o_push_ready,  // the FIFO of i_push_beam has room
+    output logic         o_push_ready,   // the FIFO of i_push_beam has room
     // CANDIDATE STREAM
-    output logic        o_cand_tvalid,
-    input  logic        i_cand_tready,
-    output logic [63:0] o_cand_tdata,
-    output logic        o_cand_tlast
+    output logic         o_cand_tvalid,
+    input  logic         i_cand_tready,
+    output logic  [63:0] o_cand_tdata,
+    output logic         o_cand_tlast
 );
 
   localparam int unsigned BEAT_W = 64;
@@ -68,21 +68,21 @@ module igz_clus_cand
     // cycle, so back-to-back records need no extra stage.
     localparam int unsigned RAM_ADDR_W = $clog2(BEAMS * FIFO_DEPTH);
 
-    logic [BEAMS-1:0][PTR_W-1:0]   wr_ptr_r;
-    logic [BEAMS-1:0][PTR_W-1:0]   rd_ptr_r;
-    logic [BEAMS-1:0][LEVEL_W-1:0] level_r;
-    logic [BEAMS-1:0]              avail;
-    logic                          live_r;
-    logic                          head_valid_r;
-    beam_t                         head_beam_r;
-    beam_t                         last_beam_r;  // round-robin pointer
-    beam_t                         pick;
-    logic                          read;
-    logic                          push;
-    logic [PTR_W-1:0]              push_ptr;
-    logic [LEVEL_W-1:0]            push_level;
-    logic [PTR_W-1:0]              pick_ptr;
-    logic [BODY_W-1:0]             head_body;
+    logic  [  BEAMS-1:0][  PTR_W-1:0] wr_ptr_r;
+    logic  [  BEAMS-1:0][  PTR_W-1:0] rd_ptr_r;
+    logic  [  BEAMS-1:0][LEVEL_W-1:0] level_r;
+    logic  [  BEAMS-1:0]              avail;
+    logic                             live_r;
+    logic                             head_valid_r;
+    beam_t                            head_beam_r;
+    beam_t                            last_beam_r;  // round-robin pointer
+    beam_t                            pick;
+    logic                             read;
+    logic                             push;
+    logic  [  PTR_W-1:0]              push_ptr;
+    logic  [LEVEL_W-1:0]              push_level;
+    logic  [  PTR_W-1:0]              pick_ptr;
+    logic  [ BODY_W-1:0]              head_body;
 
     always_comb begin
       push_ptr   = wr_ptr_r[0];
@@ -118,7 +118,7 @@ module igz_clus_cand
       end
       pick = last_beam_r;
       for (int offset = BEAMS; offset >= 1; offset--) begin
-        if (avail[beam_t'(last_beam_r + beam_t'(offset))]) begin
+        if (avail[beam_t'(last_beam_r+beam_t'(offset))]) begin
           pick = last_beam_r + beam_t'(offset);
         end
       end
@@ -147,8 +147,8 @@ module igz_clus_cand
         end
         if (read) begin
           head_valid_r <= 1'b1;
-          head_beam_r <= pick;
-          last_beam_r <= pick;
+          head_beam_r  <= pick;
+          last_beam_r  <= pick;
         end else if (head_done) begin
           head_valid_r <= 1'b0;
         end

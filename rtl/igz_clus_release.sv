@@ -21,7 +21,7 @@ module igz_clus_release
     input  logic  i_swap_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
     input  beam_t i_swap_beam,
-    input  beam_t i_swap_bank  // bank that parks the incoming beam
+    input  beam_t i_swap_bank    // bank that parks the incoming beam
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -182,10 +182,10 @@ module igz_clus_release
   // ==========================================================================
 `ifndef SYNTHESIS
   // Last record released, per beam
-  slot_t            last_out_r      [BEAMS];
-  logic [BEAMS-1:0] last_out_valid_r;
-  slot_t            last_out;
-  logic             last_out_valid;
+  slot_t             last_out_r       [BEAMS];
+  logic  [BEAMS-1:0] last_out_valid_r;
+  slot_t             last_out;
+  logic              last_out_valid;
 
   always_comb begin
     last_out = last_out_r[0];

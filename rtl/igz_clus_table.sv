@@ -4,36 +4,36 @@ module igz_clus_table
 #(
     parameter int unsigned BEAMS = 1
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
     // LIMITS
-    input  logic  [     7:0] i_w,
-    input  logic  [DM_W-1:0] i_dmwin,
-    input  logic  [    15:0] i_span_max,
+    input  logic  [      7:0] i_w,
+    input  logic  [ DM_W-1:0] i_dmwin,
+    input  logic  [     15:0] i_span_max,
     // COMMANDS
-    output logic             o_ready,
-    input  logic             i_hit_valid,
-    input  hit_t             i_hit,
-    input  logic             i_end_valid,
-    input  time_t            i_end_time,     // last sample time of the batch
-    output logic             o_idle,
+    output logic              o_ready,
+    input  logic              i_hit_valid,
+    input  hit_t              i_hit,
+    input  logic              i_end_valid,
+    input  time_t             i_end_time,     // last sample time of the batch
+    output logic              o_idle,
     // BEAM CONTEXT
-    input  logic             i_swap_valid,
+    input  logic              i_swap_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
-    input  beam_t            i_swap_beam,
-    input  beam_t            i_swap_bank,    // bank that parks the incoming beam
+    input  beam_t             i_swap_beam,
+    input  beam_t             i_swap_bank,    // bank that parks the incoming beam
     /* verilator lint_on UNUSEDSIGNAL */
     // CLOSED RECORDS
-    output logic             o_close_valid,
-    output rec_t             o_close_rec,
-    output time_t            o_close_time,
+    output logic              o_close_valid,
+    output rec_t              o_close_rec,
+    output time_t             o_close_time,
     // STATUS
-    output logic             o_open,
-    output logic  [     4:0] o_fire_num,
-    output logic [BEAMS-1:0] o_unfired,
-    output logic             o_min_valid,
-    output time_t            o_min_first,
-    output logic             o_settled
+    output logic              o_open,
+    output logic  [      4:0] o_fire_num,
+    output logic  [BEAMS-1:0] o_unfired,
+    output logic              o_min_valid,
+    output time_t             o_min_first,
+    output logic              o_settled
 );
 
   // ==========================================================================
@@ -129,53 +129,53 @@ module igz_clus_table
   // ==========================================================================
   // STATE
   // ==========================================================================
-  state_e            state_r;
-  vec_t              valid_r;
-  vec_t              fired_r;
-  age_t              older_r;
-  time_t             first_r                        [ENTRIES];
-  time_t             last_r                         [ENTRIES];
-  dm_t               dm_lo_r                        [ENTRIES];
-  dm_t               dm_hi_r                        [ENTRIES];
-  size_t             size_r                         [ENTRIES];
-  hit_t              best_r                         [ENTRIES];
+  state_e             state_r;
+  vec_t               valid_r;
+  vec_t               fired_r;
+  age_t               older_r;
+  time_t              first_r                        [ENTRIES];
+  time_t              last_r                         [ENTRIES];
+  dm_t                dm_lo_r                        [ENTRIES];
+  dm_t                dm_hi_r                        [ENTRIES];
+  size_t              size_r                         [ENTRIES];
+  hit_t               best_r                         [ENTRIES];
 
-  hit_t              hit_r;
-  time_t             hit_late_r;  // t + W
-  time_t             hit_early_r;  // t - W
-  logic   [  DM_W:0] dm_high_r;  // d + DMWIN
-  logic   [DM_W+1:0] dm_low_r;  // d - DMWIN, signed
-  time_t             end_due_r;  // end - W
+  hit_t               hit_r;
+  time_t              hit_late_r;  // t + W
+  time_t              hit_early_r;  // t - W
+  logic   [   DM_W:0] dm_high_r;  // d + DMWIN
+  logic   [ DM_W+1:0] dm_low_r;  // d - DMWIN, signed
+  time_t              end_due_r;  // end - W
 
   // Stage A results
-  vec_t              friend_r;
-  vec_t              first_hit_r;
-  vec_t              last_hit_r;
-  vec_t              best_hit_r;
+  vec_t               friend_r;
+  vec_t               first_hit_r;
+  vec_t               last_hit_r;
+  vec_t               best_hit_r;
 
   // Stage B results
-  part_t             part_r                         [  PARTS];
-  vec_t              merge_r;
-  vec_t              survivor_r;
-  logic              merge_fired_r;
+  part_t              part_r                         [  PARTS];
+  vec_t               merge_r;
+  vec_t               survivor_r;
+  logic               merge_fired_r;
 
   // Batch end
-  vec_t              close_due_r;
-  vec_t              trunc_r;
+  vec_t               close_due_r;
+  vec_t               trunc_r;
 
   // Outputs
-  logic              close_valid_r;
-  rec_t              close_rec_r;
-  time_t             close_time_r;
-  logic              open_r;
-  vec_t              fire_vec_r;
-  logic              victim_fire_r;
-  logic  [BEAMS-1:0] unfired_r;
+  logic               close_valid_r;
+  rec_t               close_rec_r;
+  time_t              close_time_r;
+  logic               open_r;
+  vec_t               fire_vec_r;
+  logic               victim_fire_r;
+  logic   [BEAMS-1:0] unfired_r;
 
   // Earliest-first search
-  min_t              min_part_r                     [  PARTS];
-  min_t              min_r;
-  logic   [     1:0] settle_r;
+  min_t               min_part_r                     [  PARTS];
+  min_t               min_r;
+  logic   [      1:0] settle_r;
 
   // ==========================================================================
   // AGE HELPERS

@@ -20,21 +20,21 @@ module clus_beams_bench
   // ==========================================================================
   // DUT AND SINK
   // ==========================================================================
-  logic                             rst_n;
-  logic                             hit_valid;
-  hit_t                             hit;
-  logic                             batch_valid;
-  batch_ev_t                        batch;
-  plan_t                            plan;
-  logic                             cand_tvalid;
-  logic                             cand_tready;
-  logic                      [63:0] cand_tdata;
-  logic                             cand_tlast;
-  logic                 [BEAMS-1:0] trig;
-  logic                 [BEAMS-1:0] trig_pending;
-  logic                             plan_done;
-  logic                 [BEAMS-1:0] storm;
-  clus_ev_t             [BEAMS-1:0] ev;
+  logic                  rst_n;
+  logic                  hit_valid;
+  hit_t                  hit;
+  logic                  batch_valid;
+  batch_ev_t             batch;
+  plan_t                 plan;
+  logic                  cand_tvalid;
+  logic                  cand_tready;
+  logic      [     63:0] cand_tdata;
+  logic                  cand_tlast;
+  logic      [BEAMS-1:0] trig;
+  logic      [BEAMS-1:0] trig_pending;
+  logic                  plan_done;
+  logic      [BEAMS-1:0] storm;
+  clus_ev_t  [BEAMS-1:0] ev;
 
   igz_clus #(
       .BEAMS(BEAMS)
@@ -74,27 +74,27 @@ module clus_beams_bench
   // ==========================================================================
   // MONITORS
   // ==========================================================================
-  clus_ref        ref_model         [BEAMS];
-  cand_t          got               [BEAMS] [$];
-  int             beam_order        [$];  // beam of every record received
-  int             n_trig            [BEAMS];
-  int             n_ev_cluster      [BEAMS];
-  int             n_ev_trigger      [BEAMS];
-  int             n_ev_record       [BEAMS];
-  int             n_ev_truncated    [BEAMS];
-  int             n_ev_queue_drop   [BEAMS];
-  int             n_ev_fifo_drop    [BEAMS];
-  int             n_ev_storm        [BEAMS];
-  int             n_ev_storm_hit    [BEAMS];
-  int             n_ev_storm_start  [BEAMS];
-  int             n_ev_storm_end    [BEAMS];
-  int             n_ev_cand_avail   [BEAMS];
-  int             n_plan_done;
-  int             n_trig_together;  // cycles with pulses of two or more beams
-  logic    [63:0] beat0;
-  bit             have_beat0;
+  clus_ref ref_model[BEAMS];
+  cand_t got[BEAMS][$];
+  int beam_order[$];  // beam of every record received
+  int n_trig[BEAMS];
+  int n_ev_cluster[BEAMS];
+  int n_ev_trigger[BEAMS];
+  int n_ev_record[BEAMS];
+  int n_ev_truncated[BEAMS];
+  int n_ev_queue_drop[BEAMS];
+  int n_ev_fifo_drop[BEAMS];
+  int n_ev_storm[BEAMS];
+  int n_ev_storm_hit[BEAMS];
+  int n_ev_storm_start[BEAMS];
+  int n_ev_storm_end[BEAMS];
+  int n_ev_cand_avail[BEAMS];
+  int n_plan_done;
+  int n_trig_together;  // cycles with pulses of two or more beams
+  logic [63:0] beat0;
+  bit have_beat0;
   logic [BEAMS-1:0] trig_prev;
-  bit             rst_prev = 1;
+  bit rst_prev = 1;
 
   task automatic fail(input string msg);
     errors++;
@@ -172,7 +172,7 @@ module clus_beams_bench
   // DRIVER
   // ==========================================================================
   bit    epoch;
-  time_t next_t        [BEAMS];
+  time_t next_t                                                                     [BEAMS];
   int    gap_min;
   int    gap_max;
   bit    plan_loaded;  // the unit's plan switch, tracked from the batch events sent
@@ -209,7 +209,7 @@ module clus_beams_bench
     batch <= make_batch(beam, t, last);
     if (!plan_loaded || (plan_epoch != epoch)) begin
       plan_loaded = 1;
-      plan_epoch = epoch;
+      plan_epoch  = epoch;
       want_plan_done++;
     end
     if (last) ref_model[beam].batch_end(t, epoch, plan);
@@ -352,7 +352,7 @@ module clus_beams_bench
 
   // Empty sweeps of every beam until the models hold nothing
   task automatic settle_models();
-    hit_t none[BEAMS][$];
+    hit_t none  [BEAMS][$];
     int   guard;
     guard = 0;
     while (!models_idle() && (guard < 400)) begin
@@ -378,16 +378,21 @@ module clus_beams_bench
     repeat (400) @(posedge clk);
     for (int b = 0; b < BEAMS; b++) begin
       if (n_trig[b] != ref_model[b].n_triggers) begin
-        fail($sformatf("%s: beam %0d %0d triggers, model %0d", where, b, n_trig[b],
-                       ref_model[b].n_triggers));
+        fail($sformatf(
+             "%s: beam %0d %0d triggers, model %0d", where, b, n_trig[b], ref_model[b].n_triggers));
       end
       if (trig_pending[b] != ref_model[b].any_unfired()) begin
-        fail($sformatf("%s: o_trig_pending[%0d] %0b, model %0b", where, b, trig_pending[b],
-                       ref_model[b].any_unfired()));
+        fail($sformatf(
+             "%s: o_trig_pending[%0d] %0b, model %0b",
+             where,
+             b,
+             trig_pending[b],
+             ref_model[b].any_unfired()
+             ));
       end
       if (storm[b] != ref_model[b].storming) begin
-        fail($sformatf("%s: o_storm[%0d] %0b, model %0b", where, b, storm[b],
-                       ref_model[b].storming));
+        fail($sformatf("%s: o_storm[%0d] %0b, model %0b", where, b, storm[b], ref_model[b].storming
+             ));
       end
     end
   endtask
@@ -405,41 +410,65 @@ module clus_beams_bench
 
     if (fifo_drops == 0) begin
       if (got[b].size() != m.records.size()) begin
-        fail($sformatf("%s: beam %0d %0d records, model %0d", name, b, got[b].size(),
-                       m.records.size()));
+        fail($sformatf(
+             "%s: beam %0d %0d records, model %0d", name, b, got[b].size(), m.records.size()));
       end
       for (int i = 0; (i < got[b].size()) && (i < m.records.size()); i++) begin
         want = from_model(m.records[i]);
         if (got[b][i] != want) begin
-          fail($sformatf("%s: beam %0d record %0d\n  got  %s\n  want %s", name, b, i,
-                         show(got[b][i]), show(want)));
+          fail($sformatf(
+               "%s: beam %0d record %0d\n  got  %s\n  want %s",
+               name,
+               b,
+               i,
+               show(
+                   got[b][i]
+               ),
+               show(
+                   want
+               )
+               ));
           break;
         end
       end
     end else begin
       if (got[b].size() + fifo_drops != m.records.size()) begin
-        fail($sformatf("%s: beam %0d %0d records + %0d dropped, model %0d", name, b,
-                       got[b].size(), fifo_drops, m.records.size()));
+        fail($sformatf(
+             "%s: beam %0d %0d records + %0d dropped, model %0d",
+             name,
+             b,
+             got[b].size(),
+             fifo_drops,
+             m.records.size()
+             ));
       end
       j = 0;
       skipped = 0;
       skipped_overflow = 0;
       for (int i = 0; i < got[b].size(); i++) begin
-        while ((j < m.records.size()) && !same_but_overflow(got[b][i], from_model(m.records[j])
-               )) begin
+        while ((j < m.records.size()) && !same_but_overflow(
+            got[b][i], from_model(m.records[j])
+        )) begin
           skipped = 1;
           skipped_overflow |= m.records[j].flags.overflow;
           j++;
         end
         if (j >= m.records.size()) begin
-          fail($sformatf("%s: beam %0d record %0d not in the model's order: %s", name, b, i,
-                         show(got[b][i])));
+          fail($sformatf(
+               "%s: beam %0d record %0d not in the model's order: %s", name, b, i, show(got[b][i])
+               ));
           break;
         end
         want = from_model(m.records[j]);
         if (got[b][i].overflow != (want.overflow || skipped || skipped_overflow)) begin
-          fail($sformatf("%s: beam %0d record %0d OVERFLOW %0b, expected %0b", name, b, i,
-                         got[b][i].overflow, want.overflow || skipped || skipped_overflow));
+          fail($sformatf(
+               "%s: beam %0d record %0d OVERFLOW %0b, expected %0b",
+               name,
+               b,
+               i,
+               got[b][i].overflow,
+               want.overflow || skipped || skipped_overflow
+               ));
         end
         skipped = 0;
         skipped_overflow = 0;
@@ -454,20 +483,20 @@ module clus_beams_bench
       fail($sformatf("%s: beam %0d trigger events %0d", name, b, n_ev_trigger[b]));
     end
     if (n_ev_cluster[b] != m.n_clusters) begin
-      fail($sformatf("%s: beam %0d %0d clusters, model %0d", name, b, n_ev_cluster[b],
-                     m.n_clusters));
+      fail($sformatf("%s: beam %0d %0d clusters, model %0d", name, b, n_ev_cluster[b], m.n_clusters
+           ));
     end
     if (n_ev_truncated[b] != m.n_truncated) begin
-      fail($sformatf("%s: beam %0d %0d truncated, model %0d", name, b, n_ev_truncated[b],
-                     m.n_truncated));
+      fail($sformatf(
+           "%s: beam %0d %0d truncated, model %0d", name, b, n_ev_truncated[b], m.n_truncated));
     end
     if (n_ev_queue_drop[b] != m.n_queue_drop) begin
-      fail($sformatf("%s: beam %0d %0d queue drops, model %0d", name, b, n_ev_queue_drop[b],
-                     m.n_queue_drop));
+      fail($sformatf(
+           "%s: beam %0d %0d queue drops, model %0d", name, b, n_ev_queue_drop[b], m.n_queue_drop));
     end
     if (n_ev_record[b] != got[b].size()) begin
-      fail($sformatf("%s: beam %0d %0d record events, %0d received", name, b, n_ev_record[b],
-                     got[b].size()));
+      fail($sformatf(
+           "%s: beam %0d %0d record events, %0d received", name, b, n_ev_record[b], got[b].size()));
     end
     if (n_ev_cand_avail[b] != n_ev_record[b]) begin
       fail($sformatf("%s: beam %0d cand_avail events", name, b));
@@ -476,12 +505,12 @@ module clus_beams_bench
       fail($sformatf("%s: beam %0d %0d storms, model %0d", name, b, n_ev_storm[b], m.n_storms));
     end
     if (n_ev_storm_end[b] != m.n_storm_ends) begin
-      fail($sformatf("%s: beam %0d %0d storm ends, model %0d", name, b, n_ev_storm_end[b],
-                     m.n_storm_ends));
+      fail($sformatf(
+           "%s: beam %0d %0d storm ends, model %0d", name, b, n_ev_storm_end[b], m.n_storm_ends));
     end
     if (n_ev_storm_hit[b] != m.n_storm_hits) begin
-      fail($sformatf("%s: beam %0d %0d storm hits, model %0d", name, b, n_ev_storm_hit[b],
-                     m.n_storm_hits));
+      fail($sformatf(
+           "%s: beam %0d %0d storm hits, model %0d", name, b, n_ev_storm_hit[b], m.n_storm_hits));
     end
     if (trig_pending[b]) fail($sformatf("%s: o_trig_pending[%0d] high after flush", name, b));
     $display("%s beam %0d: %0d records (%0d fifo drops, %0d queue drops), %0d triggers, %0d storms",
@@ -507,7 +536,7 @@ module clus_beams_bench
   // Each record after the second goes to the next beam, cyclically, that still
   // has records to send (the first two leave the FIFOs before the sink stalls)
   task automatic check_round_robin(string name);
-    int left[BEAMS];
+    int left [BEAMS];
     int next;
     for (int b = 0; b < BEAMS; b++) left[b] = 0;
     foreach (beam_order[i]) left[beam_order[i]]++;
@@ -520,8 +549,14 @@ module clus_beams_bench
         if (left[next] > 0) break;
       end
       if (beam_order[i+1] != next) begin
-        fail($sformatf("%s: record %0d from beam %0d after beam %0d, round-robin gives %0d", name,
-                       i + 1, beam_order[i+1], beam_order[i], next));
+        fail($sformatf(
+             "%s: record %0d from beam %0d after beam %0d, round-robin gives %0d",
+             name,
+             i + 1,
+             beam_order[i+1],
+             beam_order[i],
+             next
+             ));
         break;
       end
     end
@@ -704,8 +739,9 @@ module clus_beams_bench
           end
         end
         for (int n = 0; n < noise; n++) begin
-          hits[b].push_back(make_hit(b, next_t[b] + $urandom_range(3), $urandom_range(NDM - 1),
-                                     $urandom_range(60, 40)));
+          hits[b].push_back(
+              make_hit(
+              b, next_t[b] + $urandom_range(3), $urandom_range(NDM - 1), $urandom_range(60, 40)));
         end
       end
       // Now and then the sink stalls for a few rounds
@@ -766,8 +802,8 @@ module clus_beams_bench
     next_t[1] = 32'hFFFF_FF00;
     next_t[2] = 32'h1000_0000;
     next_t[3] = 32'h7FFF_FFF0;
-    gap_min = 8;
-    gap_max = 60;
+    gap_min   = 8;
+    gap_max   = 60;
     set_plan(8, 4, 64, 1000, 2);
     idle_inputs();
     rst_n = 1'b0;

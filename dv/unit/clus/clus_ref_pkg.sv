@@ -51,47 +51,47 @@ package clus_ref_pkg;
   endfunction
 
   class clus_ref;
-    beam_t       beam;  // stamped on every record
+    beam_t beam;  // stamped on every record
 
     // Limits
-    bit          loaded;
-    bit          epoch;
-    int          w;
-    int          dmwin;
-    int          span_max;
-    int          storm_hits;
-    int          storm_batches;
+    bit loaded;
+    bit epoch;
+    int w;
+    int dmwin;
+    int span_max;
+    int storm_hits;
+    int storm_batches;
 
     // Current batch
-    time_t       batch_t;
-    count_t      batch_count;
-    bit          batch_epoch;
+    time_t batch_t;
+    count_t batch_count;
+    bit batch_epoch;
 
     // Storm
-    int          hits;
-    int          run;
-    int          quiet;
-    int          length;
-    bit          storming;
-    time_t       storm_t;
-    count_t      storm_count;
-    bit          storm_epoch;
+    int hits;
+    int run;
+    int quiet;
+    int length;
+    bit storming;
+    time_t storm_t;
+    count_t storm_count;
+    bit storm_epoch;
 
-    cluster_t    clusters      [$];
+    cluster_t clusters[$];
     int unsigned next_serial;
-    queued_t     queue         [$];
-    bit          overflow;
-    rec_t        records       [$];  // records in the order they enter the candidate FIFO
+    queued_t queue[$];
+    bit overflow;
+    rec_t records[$];  // records in the order they enter the candidate FIFO
 
     // Counts
-    int          n_clusters;
-    int          n_triggers;
-    int          n_truncated;
-    int          n_queue_drop;
-    int          n_storms;
-    int          n_storm_hits;
-    int          n_storm_ends;
-    int          n_plan_done;
+    int n_clusters;
+    int n_triggers;
+    int n_truncated;
+    int n_queue_drop;
+    int n_storms;
+    int n_storm_hits;
+    int n_storm_ends;
+    int n_plan_done;
 
     function new(int beam_index = 0);
       beam = beam_t'(beam_index);
