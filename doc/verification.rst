@@ -1135,6 +1135,11 @@ unit and follow one tracked entry where order matters.
        consecutive cycles or in the first cycle after reset, and a pending
        firing waits at most one cycle
      - PDR
+   * - ``clus_trig4``
+     - as ``clus_trig`` at four beams, the firings of a cycle counting for the
+       beam being swept
+     - the properties of ``clus_trig`` for each bit of ``o_trig``
+     - k-induction, depth 4
    * - ``prx_win_w2``, ``prx_win_w4``
      - ``igz_prx_win`` with windows of 2 and 4, twice as many slots, 6- and
        7-bit sequence numbers
