@@ -513,6 +513,9 @@ events per beam.
      - what it drives
    * - ``beams interleaved``
      - pulses in every beam, two beams with the same times and DMs
+   * - ``beams plan skip``
+     - one beam silent through a whole plan, returning when the epoch bit has
+       its old value again, under the newest plan
    * - ``beams storm``
      - a storm in one beam while the others carry pulses
    * - ``beams stall flood``

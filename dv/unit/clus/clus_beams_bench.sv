@@ -207,10 +207,16 @@ module clus_beams_bench
     @(posedge clk);
     batch_valid <= 1'b1;
     batch <= make_batch(beam, t, last);
+    // The limits are shared, so every beam's model switches here, also a beam
+    // that sent nothing in the last epoch and would not see the bit change
     if (!plan_loaded || (plan_epoch != epoch)) begin
       plan_loaded = 1;
       plan_epoch  = epoch;
       want_plan_done++;
+      for (int b = 0; b < BEAMS; b++) begin
+        ref_model[b].loaded = 0;
+        ref_model[b].plan_check(epoch, plan);
+      end
     end
     if (last) ref_model[beam].batch_end(t, epoch, plan);
     else ref_model[beam].batch_start(t, count_of(beam, t), epoch, plan);
@@ -588,6 +594,33 @@ module clus_beams_bench
     finish_test("beams interleaved");
   endtask
 
+  // Beam 3 sends nothing for a whole plan, and the next plan brings the epoch
+  // bit back to the value beam 3 last saw. The unit's limits are shared, so
+  // beam 3 must still use the newest plan (DMWIN 0 keeps its hits apart).
+  task automatic t_plan_skip();
+    hit_t hits[$];
+    new_plan(8, 4, 64, 1000, 2);
+    for (int b = 0; b < BEAMS; b++) begin
+      hits.delete();
+      hits.push_back(make_hit(b, next_t[b] + 1, 10, 300));
+      run_sweep(b, hits);
+    end
+    new_plan(2, 2, 64, 1000, 2);
+    for (int b = 0; b < BEAMS - 1; b++) begin
+      hits.delete();
+      run_sweep(b, hits);
+    end
+    new_plan(4, 0, 64, 1000, 2);
+    for (int b = BEAMS - 1; b >= 0; b--) begin
+      hits.delete();
+      hits.push_back(make_hit(b, next_t[b] + 2, 20, 200));
+      hits.push_back(make_hit(b, next_t[b] + 2, 22, 210));
+      run_sweep(b, hits);
+    end
+    check_quiet("plan skip");
+    finish_test("beams plan skip");
+  endtask
+
   // A storm in beam 2 while the others carry pulses
   task automatic t_storm_one_beam();
     hit_t hits[BEAMS][$];
@@ -814,6 +847,7 @@ module clus_beams_bench
     @(posedge clk);
 
     t_interleaved();
+    t_plan_skip();
     t_storm_one_beam();
     t_stall_flood();
     t_round_robin();
