@@ -41,9 +41,11 @@ class Record:
     fill: bool = False
     epoch: int = 0
     t: int = 0  # best time, or storm start time
+    beam: int = 0
 
     def beats(self):
         beat0 = (self.count & ((1 << 48) - 1)) | (self.dm & 0x3FF) << 48 | (self.width & 7) << 58
+        beat0 |= (self.beam & 3) << 61
         flags = (
             int(self.storm)
             | int(self.truncated) << 1
@@ -97,16 +99,28 @@ class Limits:
     storm_batches: int = 0
 
 
+class PlanState:
+    """Plan of the clusterer, which the beams share: it switches at the first new-epoch batch of any beam."""
+
+    def __init__(self):
+        self.limits = Limits()
+        self.epoch = None
+        self.plan_switches = 0
+        self.active = None  # plan in force at the clusterer
+        self.busy_epoch = None  # epoch of an applied plan that has not reached the clusterer
+        self.sweep_end = 0  # the engines are shared too
+
+
 class Clusterer:
     """The clusterer, fed event by event in arrival order."""
 
-    def __init__(self, counters):
+    def __init__(self, counters, shared=None, beam=0):
         self.counters = counters
+        self.beam = beam
+        self.shared = shared or PlanState()
         self.clusters = []
         self.queue = []
         self.serial = 0
-        self.limits = Limits()
-        self.epoch = None
         self.batch_t = 0
         self.batch_count = 0
         self.batch_epoch = 0
@@ -119,7 +133,30 @@ class Clusterer:
         self.storm_count = 0
         self.storm_epoch = 0
         self.fires = []  # Fire of every firing, in order
-        self.plan_switches = 0
+
+    @property
+    def limits(self):
+        return self.shared.limits
+
+    @limits.setter
+    def limits(self, value):
+        self.shared.limits = value
+
+    @property
+    def epoch(self):
+        return self.shared.epoch
+
+    @epoch.setter
+    def epoch(self, value):
+        self.shared.epoch = value
+
+    @property
+    def plan_switches(self):
+        return self.shared.plan_switches
+
+    @plan_switches.setter
+    def plan_switches(self, value):
+        self.shared.plan_switches = value
 
     def has_unfired(self):
         return any(not c.fired for c in self.clusters)
@@ -321,6 +358,7 @@ class Clusterer:
         )
 
     def _push(self, record):
+        record.beam = self.beam
         if len(self.queue) >= RELEASE_ENTRIES:
             self.counters.add("CL_QUEUE_DROP")
             self.overflow = True

@@ -58,11 +58,13 @@ def accumulator_trace(coef, dm0, ndm, sweeps):
 class Dedisperser:
     """Circular per-channel delay lines and the sum over channels."""
 
-    def __init__(self, nchan, rng=None):
+    def __init__(self, nchan, rng=None, depth=DEPTH, upward=False):
         self.nchan = nchan
+        self.depth = depth  # samples per channel of this beam's region
+        self.upward = upward  # every sweep upward, as at four beams
         # Contents before the first write are arbitrary; the blanking covers them
         rng = rng or np.random.default_rng(0)
-        self.line = rng.integers(-8, 8, size=(nchan, DEPTH), dtype=np.int64)
+        self.line = rng.integers(-8, 8, size=(nchan, depth), dtype=np.int64)
         self.lanes = []
         self.plan = None
         self.delays = None
@@ -81,7 +83,7 @@ class Dedisperser:
             t=first.t,
             counts=[s.count for s, _ in lanes],
             fills=[s.fill for s, _ in lanes],
-            epoch=first.epoch,
+            epoch=lanes[-1][0].epoch,
             restart=any(s.restart for s, _ in lanes),
             sources=[src for _, src in lanes],
         )
@@ -94,11 +96,11 @@ class Dedisperser:
         base = LANES * self.batches
         self.batches += 1
         for lane, (sample, _) in enumerate(lanes):
-            self.line[:, (base + lane) % DEPTH] = sample.q
+            self.line[:, (base + lane) % self.depth] = sample.q
 
         channels = np.arange(self.nchan)[None, :, None]
         times = base + np.arange(LANES)[None, None, :] - self.delays[:, :, None]
-        dd = self.line[channels, times % DEPTH].sum(axis=1)
-        order = sweep_order(plan.ndm, self.sweep_index)
+        dd = self.line[channels, times % self.depth].sum(axis=1)
+        order = sweep_order(plan.ndm, 0 if self.upward else self.sweep_index)
         self.sweep_index += 1
         return Sweep(batch=batch, order=order, dd=dd)

@@ -92,6 +92,8 @@ class Schedule:
 
 
 class CaseBuilder:
+    COUNTER_WORDS = 64  # counter registers a read may expect a model value of
+
     def __init__(self, case, variant="stream"):
         if case.get("variant", variant) != variant:
             raise ValueError(f"case {case.get('name')} is for the {case['variant']} variant only")
@@ -191,7 +193,8 @@ class CaseBuilder:
         case = self.case
         first = case.get("first_count", 1000)
         timing = case.get("timing", {})
-        counts = [first + i for i in range(self.slots)]
+        step = case.get("count_step", 1)
+        counts = [first + step * i for i in range(self.slots)]
         sent = [True] * self.slots
         beats = [0] * self.slots
         extra = {}  # slot -> list of extra sends after it: (count, row, beats)
@@ -298,7 +301,7 @@ class CaseBuilder:
         gap = fe.get("gap_fill_max", 8) | fe.get("resync_run", 1) << 8
         ops = [
             RegOp(-1, "R", P.REG_ID, P.ID_VALUE),
-            RegOp(-1, "R", P.REG_BUILD, self.nchan | self.ndm_max << 16),
+            RegOp(-1, "R", P.REG_BUILD, self.build_word()),
             RegOp(-1, "W", P.REG_FE_GAP, gap),
             RegOp(-1, "W", P.REG_FE_PERIOD, fe_period),
             RegOp(-1, "W", P.REG_FE_TIMEOUT, fe_timeout),
@@ -331,6 +334,9 @@ class CaseBuilder:
             self.regops.append(op)
         self.regops.sort(key=lambda op: op.ord)
 
+    def build_word(self):
+        return self.nchan | self.ndm_max << 16
+
     # READS WITH MODEL VALUES
     def resolve_reads(self):
         """Fill in reads given as "model": register contents, or counters from the input before them."""
@@ -338,7 +344,7 @@ class CaseBuilder:
         for index, op in enumerate(self.regops):
             if op.kind != "R" or op.data != "model":
                 continue
-            if P.REG_CNT_BASE <= op.addr < P.REG_CNT_BASE + 4 * 64:
+            if P.REG_CNT_BASE <= op.addr < P.REG_CNT_BASE + 4 * self.COUNTER_WORDS:
                 last_write = max([j for j in range(index) if self.regops[j].kind == "W"], default=-1)
                 key = (op.ord, last_write)
                 if key not in counter_runs:
@@ -380,7 +386,7 @@ class CaseBuilder:
         if addr == P.REG_ID:
             return P.ID_VALUE
         if addr == P.REG_BUILD:
-            return self.nchan | self.ndm_max << 16
+            return self.build_word()
         if addr == P.REG_CTRL:
             return 0
         masks = dict(P.PLAN_FIELD_MASK)
@@ -606,7 +612,12 @@ def load_case(path):
 
 
 def generate(case, out, variant="stream"):
-    builder = CaseBuilder(copy.deepcopy(case), variant)
+    if case.get("beams", 1) != 1:
+        from .gen4 import BeamCaseBuilder
+
+        builder = BeamCaseBuilder(copy.deepcopy(case), variant)
+    else:
+        builder = CaseBuilder(copy.deepcopy(case), variant)
     builder.run()
     meta = builder.write(out)
     return builder, meta

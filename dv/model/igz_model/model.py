@@ -9,7 +9,7 @@ from .frontend import StreamFrontEnd, split_beats
 from .norm import Normalizer
 from .packet import PacketFrontEnd, split_frames
 from . import params as P
-from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, Counters, Registers
+from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, DEPTH, Counters, Registers
 from .rfi import Excision
 
 # Cycles from the spectrum that completes a batch to the end of its sweep,
@@ -42,37 +42,35 @@ class Result:
 class Search:
     """Normalization through clustering, fed with front-end spectra."""
 
-    def __init__(self, nchan, ndm_max, counters, seed=0, keep_hits=False, sink=None):
-        rng = np.random.default_rng(seed)
+    def __init__(self, nchan, ndm_max, counters, seed=0, keep_hits=False, sink=None, beam=0, beams=1, shared=None, gate=None):
+        rng = np.random.default_rng(seed if beams == 1 else [seed, beam])
         self.nchan = nchan
+        self.beam = beam
         self.counters = counters
-        self.norm = Normalizer(nchan, counters)
+        self.norm = Normalizer(nchan, counters, gate=gate)
         self.rfi = Excision(nchan, counters)
-        self.dd = Dedisperser(nchan, rng)
-        self.det = Detector(ndm_max, counters, rng)
-        self.clus = Clusterer(counters)
+        self.dd = Dedisperser(nchan, rng, depth=DEPTH // beams, upward=beams > 1)
+        self.det = Detector(ndm_max // beams, counters, rng)
+        self.clus = Clusterer(counters, shared=shared, beam=beam)
+        self.state = self.clus.shared
         self.sink = sink or Sink(None)
         self.keep_hits = keep_hits
         self.hits = []
         self.triggers = []
-        self.busy_epoch = None  # epoch of an applied plan that has not reached the clusterer
-        self.clus_epoch = None
-        self.active = None
-        self.sweep_end = 0
         self.sweep_cycles = 0
         self.batch_done = {}  # batch time to the front-end spectrum that completed it
 
     def active_plan(self):
-        return self.active
+        return self.state.active
 
     def has_unfired_cluster(self):
         return self.clus.has_unfired()
 
     def busy(self):
-        return self.busy_epoch is not None
+        return self.state.busy_epoch is not None
 
     def apply(self, plan):
-        self.busy_epoch = plan.epoch
+        self.state.busy_epoch = plan.epoch
         self.norm.set_pending(plan)
 
     def push(self, spectrum):
@@ -97,17 +95,17 @@ class Search:
             clus.hit(hit)
         released = clus.batch_end(sweep.batch, plan)
         if clus.plan_switches != switches:
-            self.active = plan
+            self.state.active = plan
             self.counters.add("PLAN_APPLIED", clus.plan_switches - switches)
-            if self.busy_epoch == plan.epoch:
-                self.busy_epoch = None
+            if self.state.busy_epoch == plan.epoch:
+                self.state.busy_epoch = None
 
         done = sweep.batch.sources[-1]
         self.batch_done[sweep.batch.t] = done
-        start = max(done.cycle + FRONT_LATENCY, self.sweep_end)
-        self.sweep_end = start + self.sweep_cycles
+        start = max(done.cycle + FRONT_LATENCY, self.state.sweep_end)
+        self.state.sweep_end = start + self.sweep_cycles
         for record in released:
-            self.sink.offer(record, self.sweep_end, self.counters, clus)
+            self.sink.offer(record, self.state.sweep_end, self.counters, clus)
         for fire in clus.fires[fires:]:
             self.triggers.append((fire, done, plan))
 

@@ -65,10 +65,32 @@ def requantize(power, mean, var, norm_gain):
     return (y + (np.int64(1) << (sh - 1))) >> sh
 
 
+class PlanGate:
+    """The plan waiting at norm, and the normalizers that switch to it together.
+
+    Every beam switches at one point: the first batch boundary that any beam
+    reaches after the plan was accepted. A beam caught inside a batch takes the
+    plan there, drops a partial decimation sum if DECIM changes, and its batch
+    carries the new epoch.
+    """
+
+    def __init__(self):
+        self.pending = None
+        self.members = []
+
+    def switch(self, starter):
+        plan = self.pending
+        self.pending = None
+        for norm in self.members:
+            if norm is not starter:
+                norm.catch(plan)
+        return plan
+
+
 class Normalizer:
     """Decimation and requantization with per-channel state."""
 
-    def __init__(self, nchan, counters, rng=None):
+    def __init__(self, nchan, counters, rng=None, gate=None):
         self.nchan = nchan
         self.counters = counters
         rng = rng or np.random.default_rng(2)
@@ -78,21 +100,37 @@ class Normalizer:
         self.under = rng.integers(0, 1 << 16, size=nchan, dtype=np.int64)
         self.dead = np.zeros(nchan, dtype=bool)
         self.plan = None
-        self.pending = None
+        self.gate = gate or PlanGate()
+        self.gate.members.append(self)
         self.t = 0
         self.j = 0
         self.restart_batch = False  # restart flag runs to the end of the batch
         self.group = None
 
+    @property
+    def pending(self):
+        return self.gate.pending
+
     def set_pending(self, plan):
-        self.pending = plan
+        self.gate.pending = plan
+
+    def catch(self, plan):
+        """Take a plan that another beam switched to, wherever this beam is in its batch."""
+        old = self.plan
+        self.plan = plan
+        if old is not None and old.decim == plan.decim:
+            if self.group is not None:
+                self.group["plan"] = plan
+            return
+        self.group = None
+        self.j = 0
+        self.restart_batch = True
 
     def _start_group(self, spectrum):
         restart = bool(spectrum.resync)
-        if self.pending is not None and self.t % 4 == 0:
+        if self.gate.pending is not None and self.t % 4 == 0:
             old = self.plan
-            self.plan = self.pending
-            self.pending = None
+            self.plan = self.gate.switch(self)
             if old is None or old.decim != self.plan.decim:
                 restart = True
         if self.plan is None:

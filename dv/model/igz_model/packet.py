@@ -298,6 +298,8 @@ class PacketFrontEnd(StreamFrontEnd):
         self.owed = 0  # periods after self.deadline before the deadline of E
         self.slots = SlotUse(nchan)
         self.slot_limit = slot_limit
+        self.full_counter = "PKT_FULL"  # FE_SLOT_DROP at four beams, whose slots are per beam
+        self.service_share = 1  # beams that share the search
         self.search = None
         self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
         self.deadlines = []  # cycles of the deadlines reached, fill made or not
@@ -311,18 +313,24 @@ class PacketFrontEnd(StreamFrontEnd):
         plan = search.norm.plan or search.norm.pending
         if plan is None:
             return self.nchan
-        return max(self.nchan, -(-search.sweep_cycles // (4 * plan.decim)))
+        return max(self.nchan, -(-self.service_share * search.sweep_cycles // (4 * plan.decim)))
 
     # FRAMES
     def receive(self, item, search=None):
         self.search = search
         self.now = max(self.now, item.end)
         self.counters.add("PKT_FRAMES")
-        before = self.next_deadline()
         cause, seq, powers = check_frame(item, self.nchan, self.cfg)
         if cause is not None:
             self.counters.add(cause)
             return []
+        return self.receive_payload(item, seq, powers, search)
+
+    def receive_payload(self, item, seq, powers, search=None):
+        """The window's rules for a payload that passed the frame checks."""
+        self.search = search
+        self.now = max(self.now, item.end)
+        before = self.next_deadline()
         out = self._sequence(item, seq, powers)
         self.arrivals.append((item.end, (before, self.next_deadline())))
         return out
@@ -332,7 +340,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots.peak = max(self.slots.peak, in_use + 1)
         if in_use < self.slot_limit:
             return True
-        self.counters.add("PKT_FULL")
+        self.counters.add(self.full_counter)
         return False
 
     def _sequence(self, item, seq, powers):

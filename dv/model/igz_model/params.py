@@ -22,7 +22,14 @@ BUILDS = {
     "full": (256, 1024),
     "layout": (64, 256),
     "test": (32, 64),
+    "full4": (256, 1024),
+    "layout4": (64, 256),
+    "test4": (32, 128),
 }
+BEAMS_OF_BUILD = {"full4": 4, "layout4": 4, "test4": 4}
+BEAM_SHIFT = 48  # beam index above the counter in the stream tuser
+INPUT_SLOTS = 2  # stream spectrum slots per beam at four beams
+STAGE_SLOTS = 4  # staging slots (batches) per beam
 
 # REGISTER MAP
 REG_ID = 0x000
@@ -32,6 +39,8 @@ REG_STATUS = 0x00C
 REG_IRQ_STATUS = 0x010
 REG_IRQ_ENABLE = 0x014
 REG_MAX_DELAY = 0x018
+REG_IRQ_BEAM = 0x01C
+REG_BEAM_SEL = 0x020
 REG_PLAN_NDM = 0x040
 REG_PLAN_DM0 = 0x044
 REG_PLAN_DECIM = 0x048
@@ -54,6 +63,8 @@ REG_FE_DST_PORT = 0x0B0
 REG_DEAD_BASE = 0x0C0
 REG_SKFLAG_BASE = 0x0E0
 REG_CNT_BASE = 0x100
+REG_BEAM_CNT_BASE = 0x200
+BEAM_CNT_STRIDE = 0x80
 REG_COEF_BASE = 0x400
 
 ID_VALUE = 0x49475A46
@@ -148,6 +159,37 @@ CNT = {
     "PLAN_REFUSED": 46,
 }
 
+# Counters of the four-beam build: the single-beam set, never written by a
+# single-beam bundle, plus the two causes that only four beams have
+CNT4 = dict(CNT, PKT_BEAM=19, FE_SLOT_DROP=26)
+
+# Counters of one beam (index i of beam b at REG_BEAM_CNT_BASE + BEAM_CNT_STRIDE b + 4 i)
+BCNT = {
+    "FE_SPECTRA": 0,
+    "FE_SHORT": 1,
+    "FE_LONG": 2,
+    "FE_LATE": 3,
+    "FE_GAP_FILL": 4,
+    "FE_TIMEOUT_FILL": 5,
+    "FE_RESYNC": 6,
+    "FE_STRAY": 7,
+    "FE_SLOT_DROP": 8,
+    "CL_CLUSTERS": 16,
+    "CL_TRIGGERS": 17,
+    "CL_RECORDS": 18,
+    "CL_TRUNCATED": 19,
+    "CL_QUEUE_DROP": 20,
+    "CL_FIFO_DROP": 21,
+    "CL_STORMS": 22,
+    "CL_STORM_HITS": 23,
+}
+
+
+def beam_counter_index(beam, name):
+    """Counter index i of counters.txt, at REG_CNT_BASE + 4 i, of a counter of one beam."""
+    return (REG_BEAM_CNT_BASE - REG_CNT_BASE + BEAM_CNT_STRIDE * beam) // 4 + BCNT[name]
+
+
 # Timing-dependent counters, never predicted exactly
 CNT_UNPREDICTED = {"DD_BUSY", "DD_STALL", "CYCLES"}
 
@@ -155,8 +197,8 @@ CNT_UNPREDICTED = {"DD_BUSY", "DD_STALL", "CYCLES"}
 class Counters:
     """Saturating 32-bit event counters by name."""
 
-    def __init__(self):
-        self.value = {name: 0 for name in CNT}
+    def __init__(self, names=CNT):
+        self.value = {name: 0 for name in names}
 
     def add(self, name, amount=1):
         self.value[name] = min(CNT_MAX, self.value[name] + amount)
@@ -230,9 +272,11 @@ def max_delay(coef, dm0, ndm):
 class Registers:
     """Shadow plan, front-end settings and plan validation."""
 
-    def __init__(self, nchan, ndm_max):
+    def __init__(self, nchan, ndm_max, beams=1):
         self.nchan = nchan
         self.ndm_max = ndm_max
+        self.beams = beams
+        self.beam_sel = 0
         self.shadow = dict(PLAN_RESET)
         self.mask_words = [0] * 8
         self.coef = np.zeros(nchan, dtype=np.int64)
@@ -264,6 +308,8 @@ class Registers:
             self.fe.dst_ip = data
         elif addr == REG_FE_DST_PORT:
             self.fe.dst_port = data & 0xFFFF
+        elif addr == REG_BEAM_SEL and self.beams > 1:
+            self.beam_sel = data & 3
         elif addr == REG_CTRL:
             if data & CTRL_CNT_CLEAR:
                 counters.clear()
@@ -322,7 +368,7 @@ class Registers:
         cause = CAUSE_NONE
         if not 1 <= plan.decim <= DECIM_MAX:
             cause = CAUSE_DECIM
-        elif plan.ndm % 16 or not 16 <= plan.ndm <= self.ndm_max:
+        elif plan.ndm % 16 or not 16 <= plan.ndm <= self.ndm_max // self.beams:
             cause = CAUSE_NDM
         elif not 1 <= plan.norm_shift <= 12:
             cause = CAUSE_NORM
@@ -332,7 +378,7 @@ class Registers:
             cause = CAUSE_WINDOW
         elif not SNR_RATE_MIN <= plan.snr_rate <= SNR_RATE_MAX:
             cause = CAUSE_RATE
-        elif plan.max_delay + DELAY_MARGIN > DEPTH:
+        elif plan.max_delay + DELAY_MARGIN > DEPTH // self.beams:
             cause = CAUSE_DELAY
         self.status_cause = cause
         self.status_plan_err = int(cause != CAUSE_NONE)
