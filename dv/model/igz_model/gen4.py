@@ -425,13 +425,22 @@ class BeamCaseBuilder(CaseBuilder):
         with open(out / "triggers.txt", "w") as fh:
             for ordinal, bound, beam in triggers:
                 fh.write(f"{ordinal} {bound} {beam}\n")
-        with open(out / "counters.txt", "w") as fh:
+        words = P.BEAM_CNT_STRIDE // 4
+        first = (P.REG_BEAM_CNT_BASE - P.REG_CNT_BASE) // 4
+        with open(out / "counters.txt", "w") as fh, open(out / "beam_counters.txt", "w") as beam_fh:
             for index in sorted(result.counters):
+                if index < first:
+                    line = f"{index}"
+                    target = fh
+                else:
+                    beam, offset = divmod(index - first, words)
+                    line = f"{beam} {offset}"
+                    target = beam_fh
                 if index in self.counter_ranges:
                     low, high = self.counter_ranges[index]
-                    fh.write(f"{index} {low:08x} {high:08x}\n")
+                    target.write(f"{line} {low:08x} {high:08x}\n")
                 else:
-                    fh.write(f"{index} {result.counters[index]:08x}\n")
+                    target.write(f"{line} {result.counters[index]:08x}\n")
         with open(out / "case.json", "w") as fh:
             json.dump(self.case, fh, indent=2)
             fh.write("\n")
