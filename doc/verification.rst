@@ -53,8 +53,10 @@ variant, scapy.
        window, hold timeout, resynchronization runs
    * - ``stimulus``, ``gen``
      - synthetic sky, RFI and input timing, case generator and bundles
-   * - ``targets``
-     - the two target measurements
+   * - ``beams``, ``gen4``
+     - the four-beam chain and its case generator (see *Four-beam cases*)
+   * - ``targets``, ``targets4``
+     - the two target measurements, for one beam and for four
 
 The per-channel work of every stage is vectorized over channels, so a test
 build run of a few thousand spectra takes a few seconds. The front end is fed
@@ -417,6 +419,102 @@ The bundle is that of the stream variant with these differences.
   ``regs.txt`` then repeats every access of the case with ``ORD`` one past
   the first frame after the reset, so that frame meets reset values. The
   records, triggers and counters are those after the reset.
+
+Four-beam cases
+---------------
+
+A case with ``"beams": 4`` describes an input of the four-beam build. Its
+build is ``test4`` unless it names ``layout4`` or ``full4``, and its plan
+takes ``NDM`` = ``NDM_MAX`` / 4 unless it gives one. Each beam has a sky and a
+slot schedule of its own, made as for a single-beam case, and the generator
+merges the four schedules on one input by start cycle. A spectrum or frame is
+never split, so a start that falls inside the one before moves to just after
+it. ``slots`` and ``period`` are per beam: beam ``b`` sends its slot ``k`` at
+``lead_in + k period`` plus its phase. ``FE_PERIOD`` is the case period
+unless ``fe`` says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``beams``
+     - 4 for the four-beam form, 1 (default) for one beam
+   * - ``interleave``
+     - ``order``: ``fixed`` (default, beam ``b`` a quarter period after beam
+       ``b - 1``) or ``random`` (the four beams take the four quarter-period
+       positions of every round in a random order), ``phase``: a list of
+       four cycle offsets or ``random`` (one drawn offset per beam under
+       ``fixed``), ``idle``: beams that send nothing
+   * - ``beam``
+     - one object per beam with any of ``pulses``, ``rfi``, ``flood``,
+       ``dead``, ``noise``, ``errors``, ``timing``, ``first_count``,
+       ``count_step``, ``period`` and ``packet``. A key given there replaces
+       the top-level key for that beam, and slot numbers in it are the
+       beam's own.
+   * - ``count_step``
+     - counter step from one slot to the next (1), so 3 gives a source that
+       jumps by 3 on every spectrum
+   * - ``unchecked_beams``
+     - beams whose results depend on cycle timing, such as drops from full
+       input slots. Their records and triggers are left out of the bundle and
+       every counter they add to becomes a range. The case description says
+       why.
+   * - ``counter_ranges``
+     - also ``B<b>_<NAME>`` for counter ``NAME`` of beam ``b``
+
+``after`` of plans and register accesses counts slots of the common grid,
+``lead_in + after period``, and ``ORD`` is the number of spectra or frames of
+all beams that start before that time. A payload carries its beam in byte 5,
+and the frame fault ``beam`` sets another value (4 or more is dropped as
+``PKT_BEAM``). A random order moves a beam's spectra by up to three quarters
+of a period, so such a case keeps ``FE_TIMEOUT`` above that. After a
+watchdog fill the next number is due one ``FE_PERIOD`` later, so a random
+order with fills gives chains of fills and late spectra, as the front-end
+rules say.
+
+The bundle has these differences from a single-beam one.
+
+* ``meta.txt`` adds ``beams 4`` and ``unchecked_beams`` (a comma list, or
+  ``-``).
+* ``TUSER`` of ``input.txt`` has 50 bits, the beam in bits 49:48 above the
+  counter, on the first beat of a spectrum.
+* ``records.txt`` holds the records of every beam, with the beam in bits
+  62:61 of the first beat. The lines of one beam are in that beam's order,
+  and the order across beams is free because the FIFOs are read
+  round-robin.
+* ``triggers.txt`` has a third column, the beam (decimal). A beam's pulses of
+  ``o_trig`` match its lines in number and each meets its bound, which is
+  ``W + 8`` decimated periods of that beam.
+* ``counters.txt`` holds the global counters, which count the events of all
+  beams, including ``PKT_BEAM`` and ``FE_SLOT_DROP``. A line may be a range
+  in either variant.
+* ``beam_counters.txt`` holds ``BEAM INDEX VALUE`` or ``BEAM INDEX LOW
+  HIGH`` for every per-beam counter, read at ``0x200 + 0x80 BEAM + 4 INDEX``.
+
+The model (``beams``) runs one front end, one search chain and one
+candidate FIFO per beam. The frame checks and the plan are shared. Norm
+takes the front ends' outputs in the order of the cycles at which they were
+decided, which is its order whenever no two beams contend for its input.
+The plan switches for every beam at the first batch boundary that any beam
+reaches. A beam caught inside a batch takes the plan there, drops a partial
+decimation sum if ``DECIM`` changes (and restarts its statistics), and its
+batch carries the new epoch. The samples of that batch normalized before the
+switch went through excision under the old plan, and the beam's spectral
+kurtosis block starts again at its first sample of the new epoch. Every
+sweep runs upward. Where the specification leaves the result to cycle
+timing, the model takes these readings, and a case keeps away from the rest:
+
+* No input slot is ever full. The generator estimates slot use per beam with
+  sweeps half again as long as nominal and fails a case in which a checked
+  beam could find its two stream slots full, or more than 12 of its 16
+  packet slots in use. A beam that is meant to overflow is listed in
+  ``unchecked_beams``.
+* With the sink stalled, each beam's FIFO holds 32 records and the shared
+  output stage holds the first record that leaves in the stall.
+* A read of ``DEAD`` or ``SKFLAG`` with model data gives the beam of the
+  latest ``BEAM_SEL`` write. ``IRQ_BEAM`` and the per-beam bits of
+  ``STATUS`` have no model value, so a case gives them itself.
 
 Top-level testbench
 -------------------
@@ -1062,6 +1160,13 @@ For the packet random cases it checks that every drawn fault is dropped under
 its own cause and a pair under the first cause in check order, that the
 ignored fields leave a frame valid, the constraints of 40 drawn cases, the
 spread plan writes and the record of deadlines and arrivals.
+For the four-beam model it checks that every beam finds its own pulses and
+tags its records, that a beam's records and counters stay the same when the
+other beams go idle, shift their phase or carry faults, that the per-beam
+counters add up to the global ones, the drop of a payload beam id of 4 or
+more, the validation limits of four beams, every sweep upward, and the plan
+switch at the first batch boundary of any beam with a beam caught inside its
+batch.
 
 Invariants
 ----------
@@ -1227,6 +1332,16 @@ budget (the S/N of every pulse after each stage of the chain), and ends with
    export PYTHONPATH=dv/model
    python3 -m igz_model snr-target
    python3 -m igz_model rfi-target                # --no-packet leaves out the packet variant
+   python3 -m igz_model snr-target --beams 4
+   python3 -m igz_model rfi-target --beams 4
+
+With ``--beams 4`` either measurement runs every beam of a four-beam build
+under one plan, each beam with its own pulses, sky and RFI (and in the packet
+part its own loss and reordering), the beams interleaved on the input. The
+S/N measurement runs on ``full4`` with 256 trials and its pulses per beam,
+the RFI measurement on ``test4`` with 32 trials, its pulses and its spectra
+of noise per beam. Every beam must meet the single-beam figures, and the
+scripts print them per beam. They take about four times as long.
 
 S/N. We inject 200 top-hat pulses on the DM grid of a full-width build (256
 channels, ``NDM = 256``, deepest delay 500 samples), with widths 1 to 16 in

@@ -20,12 +20,14 @@ def main(argv=None):
     snr = sub.add_parser("snr-target", help="model S/N against the float matched filter")
     snr.add_argument("--pulses", type=int, default=200)
     snr.add_argument("--seed", type=int, default=7)
+    snr.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of full4, pulses per beam")
 
     rfi = sub.add_parser("rfi-target", help="detection and false candidates under RFI")
     rfi.add_argument("--pulses", type=int, default=100)
     rfi.add_argument("--spectra", type=int, default=50000)
     rfi.add_argument("--seed", type=int, default=11)
     rfi.add_argument("--no-packet", action="store_true", help="leave out the packet variant's part")
+    rfi.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of test4, pulses per beam")
 
     weak = sub.add_parser("weakness", help="measure a listed weakness of the search plan, never fails")
     weak.add_argument("--run", required=True, choices=("gain-step", "weak-impulses", "coloured-noise"))
@@ -73,6 +75,14 @@ def main(argv=None):
                 print(f"{case['name']}: warning: {warning}")
                 status = 1
         return status
+    if args.command == "snr-target" and args.beams == 4:
+        from .targets4 import snr_target4
+
+        return snr_target4(args.pulses, args.seed)
+    if args.command == "rfi-target" and args.beams == 4:
+        from .targets4 import rfi_target4
+
+        return rfi_target4(args.pulses, args.spectra, args.seed, packet=not args.no_packet)
     if args.command == "snr-target":
         from .targets import snr_target
 

@@ -276,18 +276,17 @@ def snr_plan(ndm):
     return search_plan(ndm, 8, 8, *sk_bounds(64.0, 8.0, 1, 8, 6.0))
 
 
-def _snr_chunk(args):
-    """Peak model S/N and ideal S/N of the pulses of one stream."""
-    count, seed, build, ndm, spacing, snr_range, first = args
-    nchan, ndm_max = P.BUILDS[build]
-    rng = np.random.default_rng(seed)
+def snr_coef(nchan, ndm):
     band = Band(1200.0, 1500.0, nchan)
-    plan = snr_plan(ndm)
     step = dm_step_for(band, 1, 500, ndm - 1)
     coef_f = cold_plasma_coef(band, step, 1)
     coef = coef_words(coef_f)
     max_delay = int(np.max(P.delay_of(coef, ndm - 1)))
-    start = max_delay + 16 + 4 * 16 + 64
+    return coef_f, coef, max_delay + 16 + 4 * 16 + 64
+
+
+def snr_sky(rng, nchan, count, start, spacing, ndm, first, snr_range, coef_f):
+    """Sky of one stream of the S/N target, and its pulses."""
     layout = place_pulses(rng, count, start, spacing, ndm, list(range(1, 17)), first)
     slots = layout[-1][0] + 64
     sky = Sky(nchan, slots, 64.0, 8.0, rng)
@@ -298,10 +297,11 @@ def _snr_chunk(args):
         delays = np.round(coef_f * trial).astype(np.int64)
         sky.add_pulse(Pulse(at, trial, width, amplitude), delays, 1)
         pulses.append((at, trial, width, delays))
+    return sky, pulses
 
-    search, _, applied = make_search(nchan, ndm_max, plan, coef, seed)
-    probe(search)
-    feed(search, sky)
+
+def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
+    """Ideal, model and stage S/N of every pulse of one stream, after the search has run over it."""
     hit_t = np.array([h.t for _, h in search.hits])
     hit_snr = np.array([h.snr for _, h in search.hits]) / 256.0
 
@@ -328,6 +328,20 @@ def _snr_chunk(args):
         }
         out.append((seed, at, trial, width, ideal, peak, stages))
     return out
+
+
+def _snr_chunk(args):
+    """Peak model S/N and ideal S/N of the pulses of one stream."""
+    count, seed, build, ndm, spacing, snr_range, first = args
+    nchan, ndm_max = P.BUILDS[build]
+    rng = np.random.default_rng(seed)
+    plan = snr_plan(ndm)
+    coef_f, coef, start = snr_coef(nchan, ndm)
+    sky, pulses = snr_sky(rng, nchan, count, start, spacing, ndm, first, snr_range, coef_f)
+    search, _, applied = make_search(nchan, ndm_max, plan, coef, seed)
+    probe(search)
+    feed(search, sky)
+    return snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start)
 
 
 def snr_target(count=200, seed=7, build="full", ndm=256, spacing=384, snr_range=(15.0, 25.0), streams=8):
