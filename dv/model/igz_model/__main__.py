@@ -21,6 +21,7 @@ def main(argv=None):
     snr.add_argument("--pulses", type=int, default=200)
     snr.add_argument("--seed", type=int, default=7)
     snr.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of full4, pulses per beam")
+    snr.add_argument("--jobs", type=int, default=0, help="processes of the four-beam run, all cores by default")
 
     rfi = sub.add_parser("rfi-target", help="detection and false candidates under RFI")
     rfi.add_argument("--pulses", type=int, default=100)
@@ -78,7 +79,7 @@ def main(argv=None):
     if args.command == "snr-target" and args.beams == 4:
         from .targets4 import snr_target4
 
-        return snr_target4(args.pulses, args.seed)
+        return snr_target4(args.pulses, args.seed, workers=args.jobs or None)
     if args.command == "rfi-target" and args.beams == 4:
         from .targets4 import rfi_target4
 

@@ -32,8 +32,9 @@ CASE_KEYS = (
     "deadline_margin",
 )
 
-# Pessimistic factor on the sweep time in the estimate of stream slot use
-SLOT_SWEEP_FACTOR = 1.5
+# Margin on the sweep time in the estimate of stream slot use, which already
+# takes every batch to wait for three other sweeps
+SLOT_SWEEP_FACTOR = 1.1
 
 
 def beam_seed(seed, beam):
@@ -301,34 +302,35 @@ class BeamCaseBuilder(CaseBuilder):
     def check_stream_slots(self):
         """Warn where a checked beam may find its two input slots full.
 
-        Norm takes a spectrum in NCHAN / 2 cycles, a beam holds at most four
-        batches between norm and the end of their sweeps, and the engines run
-        one sweep at a time, each taken as SLOT_SWEEP_FACTOR times its nominal
-        length. A spectrum holds its slot from its first beat until norm takes
-        it, or until its last beat if it is not sent on.
+        A beam's spectrum enters norm once the beam has fewer than four
+        batches waiting for the end of their sweeps, and takes NCHAN / 2
+        cycles there. A complete batch waits at most three other sweeps
+        before its own, each taken as SLOT_SWEEP_FACTOR times 16 cycles a
+        trial plus 96. A spectrum holds its slot from its first beat until
+        norm has taken it, or until its last beat if it is not sent on.
         """
         result = self.result
         decim = min(plan["decim"] for _, plan in self.plans)
-        sweep = SLOT_SWEEP_FACTOR * result.searches[0].sweep_cycles
+        ndm = min(plan["ndm"] for _, plan in self.plans)
+        sweep = SLOT_SWEEP_FACTOR * (16 * ndm + 96)
         taken = {}
-        norm_free = 0.0
-        engine_free = 0.0
+        norm_free = [0.0] * self.beams
         sweep_ends = [[] for _ in range(self.beams)]
         filled = [0] * self.beams  # spectra in the beam's open batch
         for beam, spectrum in result.outputs:
-            start = max(float(spectrum.cycle) + 1, norm_free)
+            start = max(float(spectrum.cycle) + 1, norm_free[beam])
             if filled[beam] == 0:
                 pending = sorted(end for end in sweep_ends[beam] if end > start)
                 if len(pending) >= P.STAGE_SLOTS:
                     start = pending[len(pending) - P.STAGE_SLOTS]
-            norm_free = start + self.nchan / 2
+            norm_free[beam] = start + self.beams * self.nchan / 2
             filled[beam] += 1
             if filled[beam] == 4 * decim:
                 filled[beam] = 0
-                engine_free = max(engine_free, norm_free + self.nchan) + sweep
-                sweep_ends[beam].append(engine_free)
+                previous = max(sweep_ends[beam], default=0.0)
+                sweep_ends[beam].append(max(previous, norm_free[beam] + self.nchan) + self.beams * sweep)
             if spectrum.source >= 0:
-                taken[spectrum.source] = start
+                taken[spectrum.source] = norm_free[beam]
         busy = [[] for _ in range(self.beams)]
         for beam, item in result.arrivals:
             if beam >= self.beams or beam in self.unchecked:

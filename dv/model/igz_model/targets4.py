@@ -88,7 +88,7 @@ def _snr_chunk(args):
     return out
 
 
-def snr_target4(count=200, seed=7, build="full4", spacing=384, snr_range=(15.0, 25.0), streams=8):
+def snr_target4(count=200, seed=7, build="full4", spacing=384, snr_range=(15.0, 25.0), streams=8, workers=None):
     """The S/N target in every beam of the four-beam build, count pulses per beam."""
     began = time.time()
     nchan, ndm_max = P.BUILDS[build]
@@ -96,7 +96,7 @@ def snr_target4(count=200, seed=7, build="full4", spacing=384, snr_range=(15.0, 
     per_stream = [count // streams + (1 if k < count % streams else 0) for k in range(streams)]
     firsts = np.cumsum([0] + per_stream[:-1])
     jobs = [(n, seed * 100 + k, build, ndm, spacing, snr_range, int(firsts[k])) for k, n in enumerate(per_stream) if n]
-    with ProcessPoolExecutor(max_workers=min(len(jobs), os.cpu_count() or 1)) as pool:
+    with ProcessPoolExecutor(max_workers=min(len(jobs), workers or os.cpu_count() or 1)) as pool:
         results = [row for chunk in pool.map(_snr_chunk, jobs) for row in chunk]
 
     print(
