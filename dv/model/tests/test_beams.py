@@ -246,3 +246,18 @@ def test_every_sweep_runs_upward_at_four_beams():
         if made is not None:
             orders.append(list(made.order))
     assert orders == [list(range(16))] * 3
+
+
+def test_a_source_that_outruns_its_share_is_flagged_unless_unchecked(tmp_path):
+    beams = [{}, {}, {"count_step": 3}, {}]
+    builder, _ = generate(case(slots=120, period=800, beam=beams), tmp_path / "checked")
+    assert any(warning.startswith("beam 2:") for warning in builder.warnings)
+    assert not any(warning.startswith(("beam 0:", "beam 1:", "beam 3:")) for warning in builder.warnings)
+    builder, _ = generate(case(slots=120, period=800, beam=beams, unchecked_beams=[2]), tmp_path / "unchecked")
+    assert not builder.warnings
+    meta = (tmp_path / "unchecked" / "meta.txt").read_text()
+    assert "unchecked_beams 2\n" in meta
+    ranged = [line.split() for line in lines(tmp_path / "unchecked" / "beam_counters.txt") if line.startswith("2 ")]
+    assert all(len(row) == 4 for row in ranged)
+    records = lines(tmp_path / "unchecked" / "records.txt")
+    assert all((int(line.split()[0], 16) >> 61) & 3 != 2 for line in records)
