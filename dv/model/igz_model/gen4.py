@@ -35,6 +35,7 @@ CASE_KEYS = (
 # Margin on the sweep time in the estimate of stream slot use, which already
 # takes every batch to wait for three other sweeps
 SLOT_SWEEP_FACTOR = 1.1
+NORM_OVERHEAD = 4  # cycles between two spectra at norm's input
 
 
 def beam_seed(seed, beam):
@@ -302,35 +303,46 @@ class BeamCaseBuilder(CaseBuilder):
     def check_stream_slots(self):
         """Warn where a checked beam may find its two input slots full.
 
-        A beam's spectrum enters norm once the beam has fewer than four
-        batches waiting for the end of their sweeps, and takes NCHAN / 2
-        cycles there. A complete batch waits at most three other sweeps
-        before its own, each taken as SLOT_SWEEP_FACTOR times 16 cycles a
-        trial plus 96. A spectrum holds its slot from its first beat until
-        norm has taken it, or until its last beat if it is not sent on.
+        Norm takes one spectrum at a time, NCHAN / 2 cycles each, in the
+        order the front ends decided them, except that a beam without credit
+        lets the others pass. A beam has credit while fewer than four of its
+        batches wait for the end of their sweeps, and a complete batch waits
+        at most three other sweeps before its own, each taken as
+        SLOT_SWEEP_FACTOR times 16 cycles a trial plus 96. A spectrum holds
+        its slot from its first beat until norm has taken it, or until its
+        last beat if it is not sent on.
         """
         result = self.result
         decim = min(plan["decim"] for _, plan in self.plans)
         ndm = min(plan["ndm"] for _, plan in self.plans)
         sweep = SLOT_SWEEP_FACTOR * (16 * ndm + 96)
+        length = self.nchan / 2 + NORM_OVERHEAD
         taken = {}
-        norm_free = [0.0] * self.beams
+        intake = []  # cycles in which norm takes a spectrum, as (start, end)
+        beam_free = [0.0] * self.beams
         sweep_ends = [[] for _ in range(self.beams)]
         filled = [0] * self.beams  # spectra in the beam's open batch
         for beam, spectrum in result.outputs:
-            start = max(float(spectrum.cycle) + 1, norm_free[beam])
+            ready = max(float(spectrum.cycle) + 1, beam_free[beam])
             if filled[beam] == 0:
-                pending = sorted(end for end in sweep_ends[beam] if end > start)
+                pending = sorted(end for end in sweep_ends[beam] if end > ready)
                 if len(pending) >= P.STAGE_SLOTS:
-                    start = pending[len(pending) - P.STAGE_SLOTS]
-            norm_free[beam] = start + self.beams * self.nchan / 2
+                    ready = pending[len(pending) - P.STAGE_SLOTS]
+            intake = [span for span in intake if span[1] > spectrum.cycle]
+            start = ready
+            for begin, end in sorted(intake):
+                if start + length <= begin:
+                    break
+                start = max(start, end)
+            intake.append((start, start + length))
+            beam_free[beam] = start + length
             filled[beam] += 1
             if filled[beam] == 4 * decim:
                 filled[beam] = 0
                 previous = max(sweep_ends[beam], default=0.0)
-                sweep_ends[beam].append(max(previous, norm_free[beam] + self.nchan) + self.beams * sweep)
+                sweep_ends[beam].append(max(previous, beam_free[beam] + self.nchan) + self.beams * sweep)
             if spectrum.source >= 0:
-                taken[spectrum.source] = norm_free[beam]
+                taken[spectrum.source] = beam_free[beam]
         busy = [[] for _ in range(self.beams)]
         for beam, item in result.arrivals:
             if beam >= self.beams or beam in self.unchecked:
