@@ -505,11 +505,13 @@ kurtosis block starts again at its first sample of the new epoch. Every
 sweep runs upward. Where the specification leaves the result to cycle
 timing, the model takes these readings, and a case keeps away from the rest:
 
-* No input slot is ever full. The generator estimates slot use per beam with
-  sweeps half again as long as nominal and fails a case in which a checked
+* No input slot is ever full. The generator estimates slot use per beam,
+  with every complete batch waiting three other sweeps before its own and
+  norm taking one spectrum at a time, and fails a case in which a checked
   beam could find its two stream slots full, or more than 12 of its 16
   packet slots in use. A beam that is meant to overflow is listed in
-  ``unchecked_beams``.
+  ``unchecked_beams``. A payload dropped because its beam's slots are full
+  counts under ``FE_SLOT_DROP``, and ``PKT_FULL`` stays zero at four beams.
 * With the sink stalled, each beam's FIFO holds 32 records and the shared
   output stage holds the first record that leaves in the stall.
 * A read of ``DEAD`` or ``SKFLAG`` with model data gives the beam of the
