@@ -101,23 +101,25 @@ class BeamCaseBuilder(CaseBuilder):
         slots = max(sub.slots for sub in self.subs)
         self.slot_starts = [self.lead_in + k * self.period for k in range(slots + 1)]
         quarter = self.period // self.beams
-        rounds = {}
+        rounds = []
+        if self.order == "random":
+            rounds = [[int(v) for v in self.rng.permutation(self.beams)] for _ in range(slots)]
         sends = []
         for beam, sub in enumerate(self.subs):
             sub.build_schedule()
             if self.variant == "pkt":
                 insert_frames(sub)
+            if rounds:
+                shift = [quarter * rounds[k].index(beam) for k in range(sub.slots)]
+                sub.slot_starts = [start + shift[k] for k, start in enumerate(sub.slot_starts)]
             if beam in self.idle:
                 continue
             sched = sub.schedule
             parent = None
             for index, start in enumerate(sched.starts):
                 if start is not None:
-                    if self.order == "random":
-                        position = sched.positions[index]
-                        if position not in rounds:
-                            rounds[position] = [int(v) for v in self.rng.permutation(self.beams)]
-                        start += quarter * rounds[position].index(beam)
+                    if rounds:
+                        start += shift[sched.positions[index]]
                         sched.starts[index] = start
                     parent = start
                 if parent is None:
