@@ -261,3 +261,18 @@ def test_a_source_that_outruns_its_share_is_flagged_unless_unchecked(tmp_path):
     assert all(len(row) == 4 for row in ranged)
     records = lines(tmp_path / "unchecked" / "records.txt")
     assert all((int(line.split()[0], 16) >> 61) & 3 != 2 for line in records)
+
+
+def test_a_beams_records_do_not_depend_on_the_other_beams_packets(tmp_path):
+    pytest.importorskip("scapy")
+    beams = [{"pulses": pulses} for pulses in PULSES]
+    generate(case(beam=beams, interleave={"idle": [1, 2, 3]}), tmp_path / "alone", "pkt")
+    beams[1]["errors"] = [{"at": 60, "kind": "displace", "by": 3}, {"at": 90, "kind": "restart", "count": 3}]
+    beams[2]["packet"] = {"faults": [{"at": 50, "bad_csum": True}, {"at": 51, "beam": 7}]}
+    beams[3]["timing"] = {"outages": [{"at": 100, "length": 20}]}
+    generate(case(beam=beams, interleave={"phase": "random"}), tmp_path / "mixed", "pkt")
+    assert beam_records(tmp_path / "mixed", 0) == beam_records(tmp_path / "alone", 0)
+    assert len(beam_records(tmp_path / "mixed", 0)) == 2
+    alone = beam_counters(tmp_path / "alone")
+    mixed = beam_counters(tmp_path / "mixed")
+    assert all(mixed[(0, index)] == alone[(0, index)] for index in P.BCNT.values())
