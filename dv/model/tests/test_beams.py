@@ -276,3 +276,29 @@ def test_a_beams_records_do_not_depend_on_the_other_beams_packets(tmp_path):
     alone = beam_counters(tmp_path / "alone")
     mixed = beam_counters(tmp_path / "mixed")
     assert all(mixed[(0, index)] == alone[(0, index)] for index in P.BCNT.values())
+
+
+def test_a_stalled_sink_overflows_only_the_flooding_beams_fifo():
+    from igz_model.beams import BeamSink, CounterSet
+    from igz_model.clus import Clusterer, Record
+
+    counters = CounterSet(4)
+    sink = BeamSink((1000, 5000), 4)
+    clus = [Clusterer(counters.beam[beam], beam=beam) for beam in range(4)]
+
+    def offer(beam, cycle):
+        record = Record(count=cycle, dm=1, width=0, snr=2000, size=1, dm_lo=1, dm_hi=1, beam=beam)
+        sink.offer(beam, record, cycle, counters.beam[beam], clus[beam])
+
+    for k in range(40):
+        offer(0, 1000 + 10 * k)
+    for k in range(5):
+        offer(1, 2000 + 10 * k)
+    offer(0, 7000)
+    offer(1, 7000)
+    assert counters.beam[0]["CL_FIFO_DROP"] == 40 - 33
+    assert counters.beam[1]["CL_FIFO_DROP"] == 0
+    assert counters["CL_FIFO_DROP"] == 7
+    flagged = [record.beam for record in sink.records if record.overflow]
+    assert flagged == [0]
+    assert sink.records[-2].overflow and not sink.records[-1].overflow
