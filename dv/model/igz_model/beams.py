@@ -1,7 +1,5 @@
 from dataclasses import dataclass, field
 
-import numpy as np
-
 from . import params as P
 from .clus import PlanState
 from .frontend import StreamFrontEnd, split_beats
