@@ -511,7 +511,7 @@ timing, the model takes these readings, and a case keeps away from the rest:
   beam could find its two stream slots full, or more than 12 of its 16
   packet slots in use. A beam that is meant to overflow is listed in
   ``unchecked_beams``. A payload dropped because its beam's slots are full
-  counts under ``FE_SLOT_DROP``, and ``PKT_FULL`` stays zero at four beams.
+  counts under ``PKT_FULL`` and ``FE_SLOT_DROP``.
 * With the sink stalled, each beam's FIFO holds 32 records and the shared
   output stage holds the first record that leaves in the stall.
 * A read of ``DEAD`` or ``SKFLAG`` with model data gives the beam of the

@@ -153,7 +153,7 @@ def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0,
         fes = []
         for beam in range(beams):
             fe = PacketFrontEnd(nchan, regs.fe, counters.beam[beam])
-            fe.full_counter = "FE_SLOT_DROP"
+            fe.full_counters = ("PKT_FULL", "FE_SLOT_DROP")
             fe.service_share = beams
             fes.append(fe)
         inputs = split_frames(beats)

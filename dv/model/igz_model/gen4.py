@@ -278,6 +278,7 @@ class BeamCaseBuilder(CaseBuilder):
     def check_packet_slots(self):
         for beam, fe in enumerate(self.result.front_end):
             ranged = P.beam_counter_index(beam, "FE_SLOT_DROP") in self.counter_ranges
+            ranged |= P.CNT4["PKT_FULL"] in self.counter_ranges
             if beam in self.unchecked or ranged:
                 continue
             if fe.slots.peak > SLOT_MARGIN:

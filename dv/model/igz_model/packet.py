@@ -298,7 +298,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.owed = 0  # periods after self.deadline before the deadline of E
         self.slots = SlotUse(nchan)
         self.slot_limit = slot_limit
-        self.full_counter = "PKT_FULL"  # FE_SLOT_DROP at four beams, whose slots are per beam
+        self.full_counters = ("PKT_FULL",)  # and the beam's FE_SLOT_DROP at four beams
         self.service_share = 1  # beams that share the search
         self.search = None
         self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
@@ -340,7 +340,8 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots.peak = max(self.slots.peak, in_use + 1)
         if in_use < self.slot_limit:
             return True
-        self.counters.add(self.full_counter)
+        for name in self.full_counters:
+            self.counters.add(name)
         return False
 
     def _sequence(self, item, seq, powers):

@@ -156,7 +156,7 @@ def packet_feed_beams(searches, skies, rng, period=400, timeout=1000):
     fes = []
     for search in searches:
         fe = PacketFrontEnd(skies[0].nchan, cfg, search.counters)
-        fe.full_counter = "FE_SLOT_DROP"
+        fe.full_counters = ("PKT_FULL", "FE_SLOT_DROP")
         fe.service_share = BEAMS
         fes.append(fe)
     template, _ = build_frame(np.zeros(skies[0].nchan, dtype=np.uint8), 0, skies[0].nchan, link, {"ident": 0})

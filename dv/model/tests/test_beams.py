@@ -302,3 +302,20 @@ def test_a_stalled_sink_overflows_only_the_flooding_beams_fifo():
     flagged = [record.beam for record in sink.records if record.overflow]
     assert flagged == [0]
     assert sink.records[-2].overflow and not sink.records[-1].overflow
+
+
+def test_a_payload_on_full_slots_counts_in_pkt_full_and_its_beams_slot_drops():
+    from types import SimpleNamespace
+
+    from igz_model.beams import CounterSet, run_beams
+
+    fe = run_beams(32, 128, 4, [], [], variant="pkt").front_end[2]
+    counters = CounterSet(4)
+    fe.counters = counters.beam[2]
+    fe.slot_limit = 0
+    item = SimpleNamespace(claim=0, end=10, ordinal=0)
+    assert fe.receive_payload(item, 5, np.zeros(32, dtype=np.uint8)) == []
+    table = counters.table()
+    assert table[P.CNT4["PKT_FULL"]] == 1 and table[P.CNT4["FE_SLOT_DROP"]] == 1
+    assert table[P.beam_counter_index(2, "FE_SLOT_DROP")] == 1
+    assert table[P.beam_counter_index(1, "FE_SLOT_DROP")] == 0
