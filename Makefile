@@ -44,7 +44,7 @@ all: lint test elab
 # TESTS of one variant or of several, as in VARIANT=stream,pkt
 test:
 	$(PYTHON) dv/run_tests.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" \
-	    --variant $(VARIANT) --seed $(SEED) --jobs $(JOBS) $(if $(TEST),--test $(TEST))
+	    --variant $(VARIANT) --beams $(BEAMS) --seed $(SEED) --jobs $(JOBS) $(if $(TEST),--test $(TEST))
 
 # LINT, every shipped build
 lint:

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import shlex
 import subprocess
@@ -11,15 +12,22 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(Path(__file__).resolve().parent / "tests"))
+
+from random_four_beam import random_case  # noqa: E402
 
 # Run by name only: the constrained-random case drawn from the run's own seed
 RANDOM_TEST = "top_random"
 
 VARIANTS = ("stream", "pkt")
 
+# Test lists of the single-beam build and of the four-beam test build
+LISTS = {1: "dv/tests/tests.txt", 4: "dv/tests/tests4.txt"}
 
-def random_name(variant):
-    return RANDOM_TEST if variant == "stream" else "top_pkt_random"
+
+def random_name(variant, beams=1):
+    prefix = "fb_" if beams > 1 else "top_"
+    return prefix + ("random" if variant == "stream" else "pkt_random")
 
 
 def read_table(path):
@@ -85,6 +93,8 @@ def run_test(name, kind, variant, target, args, out_dir):
         Path(log).write_text(f"{top_list} is missing, so the {variant} top cannot be built\n")
         return name, False, 0.0
     variant_define = [f"+define+IGZ_VARIANT_{variant.upper()}"]
+    if args.beams > 1:
+        variant_define.append(f"+define+IGZ_BEAMS{args.beams}")
     if kind == "unit":
         top = "tb_" + Path(target).name
         cmd = sim + ["-f", f"{target}/files.f", "--top", top, f"+SEED={args.seed}"]
@@ -97,7 +107,13 @@ def run_test(name, kind, variant, target, args, out_dir):
         note = ""
         if cases:
             bundle = out_dir / "cases" / name
-            if cases[0].startswith("random:"):
+            if cases[0].startswith("random:") and args.beams > 1:
+                case_file = out_dir / "cases" / f"{name}.json"
+                case_file.parent.mkdir(parents=True, exist_ok=True)
+                draw = int(cases[0].split(":", 1)[1])
+                case_file.write_text(json.dumps(random_case(draw, variant), indent=1) + "\n")
+                source = ["--case", str(case_file)]
+            elif cases[0].startswith("random:"):
                 source = ["--random", cases[0].split(":", 1)[1]]
             else:
                 source = ["--case", cases[0]]
@@ -143,7 +159,9 @@ def run_test(name, kind, variant, target, args, out_dir):
 def main():
     global ROOT
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.txt"))
+    parser.add_argument("--beams", type=int, default=1, choices=sorted(LISTS),
+                        help="beams of the build; 4 runs the four-beam list on the test build")
+    parser.add_argument("--list", default="", help="test list, by default that of --beams")
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
     parser.add_argument("--sim", required=True, help="simulator command and common options")
     parser.add_argument("--random-start", default="", help="options for a random start state")
@@ -167,7 +185,7 @@ def main():
         return 1
 
     try:
-        listed = read_tests(Path(args.list))
+        listed = read_tests(Path(args.list) if args.list else ROOT / LISTS[args.beams])
     except ValueError as error:
         print(error)
         print("0 passed, 1 failed")
@@ -178,7 +196,8 @@ def main():
     if args.test:
         tests = [row for row in listed if row[0] == args.test]
         if not tests and args.test == RANDOM_TEST:
-            tests = [[random_name(variant), "top", variant, f"random:{args.seed}"] for variant in variants]
+            tests = [[random_name(variant, args.beams), "top", variant, f"random:{args.seed}"]
+                     for variant in variants]
         if not tests:
             print(f"no test named {args.test}")
             print("0 passed, 1 failed")
@@ -186,7 +205,7 @@ def main():
     known = {row[0]: row[1] + (" " + row[2] if len(row) > 2 else "")
              for row in read_table(Path(args.known))} if Path(args.known).exists() else {}
 
-    print(f"seed {args.seed}", flush=True)
+    print(f"seed {args.seed}" + (f", {args.beams} beams" if args.beams > 1 else ""), flush=True)
     out_dir = Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     env_path = str(Path(__file__).resolve().parent / "model")

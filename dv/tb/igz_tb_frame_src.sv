@@ -99,7 +99,8 @@ module igz_tb_frame_src (
 
   // A valid spectrum packet
   function automatic frame_bytes_t spectrum_frame(input int nchan, input logic [47:0] count,
-                                                  input powers_t powers);
+                                                  input powers_t powers,
+                                                  input logic [7:0] beam = 8'd0);
     frame_bytes_t frame;
     logic [15:0] checksum;
 
@@ -132,7 +133,7 @@ module igz_tb_frame_src (
     // Payload header and powers
     put32(frame, PAYLOAD_MAGIC);
     frame.push_back(8'd1);
-    frame.push_back(8'd0);
+    frame.push_back(beam);
     put16(frame, 16'(nchan));
     put16(frame, 16'h0000);
     put16(frame, count[47:32]);
@@ -142,11 +143,12 @@ module igz_tb_frame_src (
   endfunction
 
   // One packet of random powers
-  task automatic send_random_spectrum(input int nchan, input logic [47:0] count);
+  task automatic send_random_spectrum(input int nchan, input logic [47:0] count,
+                                      input logic [1:0] beam = 2'd0);
     powers_t powers;
     powers = new[nchan];
     foreach (powers[channel]) powers[channel] = 8'($urandom());
-    send_frame(spectrum_frame(nchan, count, powers));
+    send_frame(spectrum_frame(nchan, count, powers, 8'(beam)));
   endtask
 
 endmodule

@@ -1,10 +1,12 @@
 // Top of either variant with its clock, reset, bus models and port checks, shared by the benches.
 module igz_tb_harness #(
     parameter int unsigned NCHAN   = 32,
-    parameter int unsigned NDM_MAX = 64
+    parameter int unsigned NDM_MAX = 64,
+    parameter int unsigned BEAMS   = 1
 );
 
   localparam int HALF_PERIOD = 5;
+  localparam int unsigned USER_W = igz_pkg::COUNT_W + ((BEAMS > 1) ? igz_pkg::BEAM_W : 0);
 
   // ==========================================================================
   // CLOCK, RESET AND DUT
@@ -25,7 +27,7 @@ module igz_tb_harness #(
   logic        spec_tready;
   logic [63:0] spec_tdata;
   logic        spec_tlast;
-  logic [47:0] spec_tuser;
+  logic [USER_W-1:0] spec_tuser;
 `endif
 
   // Input handshake of whichever variant is built
@@ -58,7 +60,7 @@ module igz_tb_harness #(
   logic        cand_tready;
   logic [63:0] cand_tdata;
   logic        cand_tlast;
-  logic        trig;
+  logic [BEAMS-1:0] trig;
 
   // The clock starts low at its declaration rather than in this process. An
   // X to 0 step at time zero would count as a falling edge for a bench
@@ -84,86 +86,173 @@ module igz_tb_harness #(
   assign in_tready = frame_tready;
   assign in_tlast  = frame_tlast;
 
-  igz_frb_pkt #(
-      .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awprot (awprot),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .o_axil_bresp  (bresp),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .i_axil_araddr (araddr),
-      .i_axil_arprot (arprot),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_irq         (irq),
-      .i_frame_tvalid(frame_tvalid),
-      .o_frame_tready(frame_tready),
-      .i_frame_tdata (frame_tdata),
-      .i_frame_tkeep (frame_tkeep),
-      .i_frame_tlast (frame_tlast),
-      .i_frame_tuser (frame_tuser),
-      .o_cand_tvalid (cand_tvalid),
-      .i_cand_tready (cand_tready),
-      .o_cand_tdata  (cand_tdata),
-      .o_cand_tlast  (cand_tlast),
-      .o_trig        (trig)
-  );
+  // The single-beam instance passes no BEAMS, so that the gate-level
+  // wrappers of the single-beam netlists can stand in for the top.
+  if (BEAMS == 1) begin : g_one_beam
+    igz_frb_pkt #(
+        .NCHAN  (NCHAN),
+        .NDM_MAX(NDM_MAX)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_axil_awvalid(awvalid),
+        .o_axil_awready(awready),
+        .i_axil_awaddr (awaddr),
+        .i_axil_awprot (awprot),
+        .i_axil_wvalid (wvalid),
+        .o_axil_wready (wready),
+        .i_axil_wdata  (wdata),
+        .i_axil_wstrb  (wstrb),
+        .o_axil_bvalid (bvalid),
+        .i_axil_bready (bready),
+        .o_axil_bresp  (bresp),
+        .i_axil_arvalid(arvalid),
+        .o_axil_arready(arready),
+        .i_axil_araddr (araddr),
+        .i_axil_arprot (arprot),
+        .o_axil_rvalid (rvalid),
+        .i_axil_rready (rready),
+        .o_axil_rdata  (rdata),
+        .o_axil_rresp  (rresp),
+        .o_irq         (irq),
+        .i_frame_tvalid(frame_tvalid),
+        .o_frame_tready(frame_tready),
+        .i_frame_tdata (frame_tdata),
+        .i_frame_tkeep (frame_tkeep),
+        .i_frame_tlast (frame_tlast),
+        .i_frame_tuser (frame_tuser),
+        .o_cand_tvalid (cand_tvalid),
+        .i_cand_tready (cand_tready),
+        .o_cand_tdata  (cand_tdata),
+        .o_cand_tlast  (cand_tlast),
+        .o_trig        (trig)
+    );
+  end else begin : g_beams
+    igz_frb_pkt #(
+        .NCHAN  (NCHAN),
+        .NDM_MAX(NDM_MAX),
+        .BEAMS  (BEAMS)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_axil_awvalid(awvalid),
+        .o_axil_awready(awready),
+        .i_axil_awaddr (awaddr),
+        .i_axil_awprot (awprot),
+        .i_axil_wvalid (wvalid),
+        .o_axil_wready (wready),
+        .i_axil_wdata  (wdata),
+        .i_axil_wstrb  (wstrb),
+        .o_axil_bvalid (bvalid),
+        .i_axil_bready (bready),
+        .o_axil_bresp  (bresp),
+        .i_axil_arvalid(arvalid),
+        .o_axil_arready(arready),
+        .i_axil_araddr (araddr),
+        .i_axil_arprot (arprot),
+        .o_axil_rvalid (rvalid),
+        .i_axil_rready (rready),
+        .o_axil_rdata  (rdata),
+        .o_axil_rresp  (rresp),
+        .o_irq         (irq),
+        .i_frame_tvalid(frame_tvalid),
+        .o_frame_tready(frame_tready),
+        .i_frame_tdata (frame_tdata),
+        .i_frame_tkeep (frame_tkeep),
+        .i_frame_tlast (frame_tlast),
+        .i_frame_tuser (frame_tuser),
+        .o_cand_tvalid (cand_tvalid),
+        .i_cand_tready (cand_tready),
+        .o_cand_tdata  (cand_tdata),
+        .o_cand_tlast  (cand_tlast),
+        .o_trig        (trig)
+    );
+  end
 `else
   assign in_tvalid = spec_tvalid;
   assign in_tready = spec_tready;
   assign in_tlast  = spec_tlast;
 
-  igz_frb_stream #(
-      .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awprot (awprot),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .o_axil_bresp  (bresp),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .i_axil_araddr (araddr),
-      .i_axil_arprot (arprot),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_irq         (irq),
-      .i_spec_tvalid (spec_tvalid),
-      .o_spec_tready (spec_tready),
-      .i_spec_tdata  (spec_tdata),
-      .i_spec_tlast  (spec_tlast),
-      .i_spec_tuser  (spec_tuser),
-      .o_cand_tvalid (cand_tvalid),
-      .i_cand_tready (cand_tready),
-      .o_cand_tdata  (cand_tdata),
-      .o_cand_tlast  (cand_tlast),
-      .o_trig        (trig)
-  );
+  // The single-beam instance passes no BEAMS, so that the gate-level
+  // wrappers of the single-beam netlists can stand in for the top.
+  if (BEAMS == 1) begin : g_one_beam
+    igz_frb_stream #(
+        .NCHAN  (NCHAN),
+        .NDM_MAX(NDM_MAX)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_axil_awvalid(awvalid),
+        .o_axil_awready(awready),
+        .i_axil_awaddr (awaddr),
+        .i_axil_awprot (awprot),
+        .i_axil_wvalid (wvalid),
+        .o_axil_wready (wready),
+        .i_axil_wdata  (wdata),
+        .i_axil_wstrb  (wstrb),
+        .o_axil_bvalid (bvalid),
+        .i_axil_bready (bready),
+        .o_axil_bresp  (bresp),
+        .i_axil_arvalid(arvalid),
+        .o_axil_arready(arready),
+        .i_axil_araddr (araddr),
+        .i_axil_arprot (arprot),
+        .o_axil_rvalid (rvalid),
+        .i_axil_rready (rready),
+        .o_axil_rdata  (rdata),
+        .o_axil_rresp  (rresp),
+        .o_irq         (irq),
+        .i_spec_tvalid (spec_tvalid),
+        .o_spec_tready (spec_tready),
+        .i_spec_tdata  (spec_tdata),
+        .i_spec_tlast  (spec_tlast),
+        .i_spec_tuser  (spec_tuser),
+        .o_cand_tvalid (cand_tvalid),
+        .i_cand_tready (cand_tready),
+        .o_cand_tdata  (cand_tdata),
+        .o_cand_tlast  (cand_tlast),
+        .o_trig        (trig)
+    );
+  end else begin : g_beams
+    igz_frb_stream #(
+        .NCHAN  (NCHAN),
+        .NDM_MAX(NDM_MAX),
+        .BEAMS  (BEAMS)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_axil_awvalid(awvalid),
+        .o_axil_awready(awready),
+        .i_axil_awaddr (awaddr),
+        .i_axil_awprot (awprot),
+        .i_axil_wvalid (wvalid),
+        .o_axil_wready (wready),
+        .i_axil_wdata  (wdata),
+        .i_axil_wstrb  (wstrb),
+        .o_axil_bvalid (bvalid),
+        .i_axil_bready (bready),
+        .o_axil_bresp  (bresp),
+        .i_axil_arvalid(arvalid),
+        .o_axil_arready(arready),
+        .i_axil_araddr (araddr),
+        .i_axil_arprot (arprot),
+        .o_axil_rvalid (rvalid),
+        .i_axil_rready (rready),
+        .o_axil_rdata  (rdata),
+        .o_axil_rresp  (rresp),
+        .o_irq         (irq),
+        .i_spec_tvalid (spec_tvalid),
+        .o_spec_tready (spec_tready),
+        .i_spec_tdata  (spec_tdata),
+        .i_spec_tlast  (spec_tlast),
+        .i_spec_tuser  (spec_tuser),
+        .o_cand_tvalid (cand_tvalid),
+        .i_cand_tready (cand_tready),
+        .o_cand_tdata  (cand_tdata),
+        .o_cand_tlast  (cand_tlast),
+        .o_trig        (trig)
+    );
+  end
 `endif
 
   // ==========================================================================
@@ -180,7 +269,9 @@ module igz_tb_harness #(
       .o_tuser (frame_tuser)
   );
 `else
-  igz_tb_spec_src u_src (
+  igz_tb_spec_src #(
+      .USER_W(USER_W)
+  ) u_src (
       .i_clk   (clk),
       .o_tvalid(spec_tvalid),
       .i_tready(spec_tready),
@@ -225,7 +316,8 @@ module igz_tb_harness #(
 `endif
 
   igz_tb_port_checks #(
-      .FRAME_INPUT(FRAME_INPUT)
+      .FRAME_INPUT(FRAME_INPUT),
+      .BEAMS      (BEAMS)
   ) u_checks (
       .i_clk        (clk),
       .i_rst_n      (rst_n),

@@ -1,6 +1,8 @@
 // Case-file types and readers of the top-level testbench.
 package igz_tb_pkg;
 
+  localparam int unsigned USER_W = igz_pkg::COUNT_W + igz_pkg::BEAM_W;  // widest stream tuser
+
   // ==========================================================================
   // CASE CONTENTS
   // ==========================================================================
@@ -17,7 +19,7 @@ package igz_tb_pkg;
   typedef struct {
     int          idle;  // idle cycles ahead of the beat
     logic        last;
-    logic [47:0] user;
+    logic [USER_W-1:0] user;  // beam above the counter at BEAMS > 1
     logic [7:0]  keep;
     logic [63:0] data;
   } beat_t;
@@ -30,9 +32,11 @@ package igz_tb_pkg;
   typedef struct {
     int     ord;    // spectrum ordinal the bound counts from
     longint bound;  // cycles after the last beat of that spectrum
+    int     beam;
   } trigger_t;
 
   typedef struct {
+    int          beam;   // -1 for a global counter
     int          index;
     logic [31:0] value;
     logic [31:0] high;   // equal to value unless the line gives a range
@@ -41,6 +45,8 @@ package igz_tb_pkg;
   typedef struct {
     int     nchan;
     int     ndm_max;
+    int     beams;         // optional, 1 when absent
+    logic [3:0] unchecked;  // optional, beams whose records and triggers are not given
     string  variant;
     longint period;
     longint drain;
@@ -126,6 +132,22 @@ package igz_tb_pkg;
   // ==========================================================================
   // READERS
   // ==========================================================================
+  // A comma list of beams, or - for none
+  function automatic bit parse_beam_list(string text, output logic [3:0] beams);
+    beams = '0;
+    if (text == "-") return 1;
+    for (int i = 0; i < text.len(); i++) begin
+      if (i % 2 == 1) begin
+        if (text[i] != ",") return 0;
+      end else if (text[i] >= "0" && text[i] < "0" + igz_pkg::BEAMS_LIMIT) begin
+        beams[text[i]-"0"] = 1'b1;
+      end else begin
+        return 0;
+      end
+    end
+    return text.len() % 2 == 1;
+  endfunction
+
   function automatic void read_meta(string dir, output meta_t meta);
     int fd;
     string line;
@@ -136,6 +158,7 @@ package igz_tb_pkg;
     bit seen_drain;
     bit seen_stall;
     meta = '{default: 0, variant: ""};
+    meta.beams = 1;
     fd   = open_case_file(dir, "meta.txt");
     while (next_line(
         fd, line
@@ -146,8 +169,13 @@ package igz_tb_pkg;
         meta.variant = fields[1];
         continue;
       end
+      if (fields[0] == "unchecked_beams") begin
+        if (!parse_beam_list(fields[1], meta.unchecked))
+          $fatal(1, "meta.txt: cannot parse '%s'", line);
+        continue;
+      end
       number = 0;
-      if (fields[0] inside {"nchan", "ndm_max", "period", "drain", "sink_stall", "stall_from",
+      if (fields[0] inside {"nchan", "ndm_max", "beams", "period", "drain", "sink_stall", "stall_from",
                             "stall_cycles", "max_cycles", "restart", "reset_beat",
                             "reset_cycles"} &&
           !parse_dec(
@@ -163,6 +191,7 @@ package igz_tb_pkg;
           meta.ndm_max = int'(number);
           seen_ndm = 1;
         end
+        "beams": meta.beams = int'(number);
         "period": meta.period = number;
         "drain": begin
           meta.drain = number;
@@ -221,7 +250,8 @@ package igz_tb_pkg;
     $fclose(fd);
   endfunction
 
-  function automatic void read_input(string dir, ref beat_q_t beats);
+  // TUSER is the counter, with the beam above it at BEAMS > 1
+  function automatic void read_input(string dir, input int user_w, ref beat_q_t beats);
     int fd;
     string line;
     string fields[$];
@@ -240,11 +270,11 @@ package igz_tb_pkg;
               fields[1], last
           ) || last > 1 || !parse_hex(
               fields[2], user
-          ) || user >= 64'h1_0000_0000_0000 || !parse_hex(
+          ) || user >= (64'h1 << user_w) || !parse_hex(
               fields[3], data
           ))
         $fatal(1, "input.txt: cannot parse '%s'", line);
-      beats.push_back('{int'(idle), last[0], user[47:0], 8'hFF, data});
+      beats.push_back('{int'(idle), last[0], user[USER_W-1:0], 8'hFF, data});
     end
     $fclose(fd);
   endfunction
@@ -276,19 +306,21 @@ package igz_tb_pkg;
               fields[4], data
           ))
         $fatal(1, "frames.txt: cannot parse '%s'", line);
-      beats.push_back('{int'(idle), last[0], user[47:0], keep[7:0], data});
+      beats.push_back('{int'(idle), last[0], user[USER_W-1:0], keep[7:0], data});
     end
     $fclose(fd);
   endfunction
 
   // Sequence number of the frame that starts at beats[first], taken only from
   // a frame that is long enough, has no MAC error and carries IPv4 and the
-  // payload magic. Bytes 52 to 57 hold its low 48 bits, most significant first.
+  // payload magic. Bytes 52 to 57 hold its low 48 bits, most significant first,
+  // and byte 47 the beam id.
   function automatic bit frame_sequence(ref beat_q_t beats, input int first,
-                                        output logic [47:0] count);
+                                        output logic [47:0] count, output int beam);
     byte unsigned frame[$];
     int index;
     count = 0;
+    beam  = 0;
     index = first;
     while (index < beats.size()) begin
       for (int lane = 0; lane < 8; lane++) frame.push_back(beats[index].data[8*lane+:8]);
@@ -300,6 +332,7 @@ package igz_tb_pkg;
         32'h4947_5A50)
       return 0;
     for (int i = 52; i < 58; i++) count = {count[39:0], frame[i]};
+    beam = int'(frame[47]);
     return 1;
   endfunction
 
@@ -327,24 +360,29 @@ package igz_tb_pkg;
     string fields[$];
     longint ord;
     longint bound;
+    longint beam;
     fd = open_case_file(dir, "triggers.txt");
     while (next_line(
         fd, line
     )) begin
       split(line, fields);
-      if (fields.size() != 2 || !parse_dec(
+      if (fields.size() == 2) fields.push_back("0");
+      if (fields.size() != 3 || !parse_dec(
+              fields[2], beam
+          ) || beam < 0 || beam >= igz_pkg::BEAMS_LIMIT || !parse_dec(
               fields[0], ord
           ) || ord < 0 || !parse_dec(
               fields[1], bound
           ) || bound < 0)
         $fatal(1, "triggers.txt: cannot parse '%s'", line);
-      triggers.push_back('{int'(ord), bound});
+      triggers.push_back('{int'(ord), bound, int'(beam)});
     end
     $fclose(fd);
   endfunction
 
   // INDEX VALUE, or INDEX LOW HIGH where the model bounds a count that
-  // depends on timing it does not follow
+  // depends on timing it does not follow. The counter sits at 0x100 + 4
+  // INDEX, so INDEX 64 + 32 b + i is counter i of beam b.
   function automatic void read_counters(string dir, ref counter_q_t counters);
     int fd;
     string line;
@@ -360,13 +398,14 @@ package igz_tb_pkg;
       if (fields.size() == 2) fields.push_back(fields[1]);
       if (fields.size() != 3 || !parse_dec(
               fields[0], index
-          ) || index < 0 || index > 63 || !parse_hex(
+          ) || index < 0 || index >= 64 + 32 * igz_pkg::BEAMS_LIMIT || !parse_hex(
               fields[1], value
           ) || !parse_hex(
               fields[2], high
           ) || high >= 64'h1_0000_0000 || value > high)
         $fatal(1, "counters.txt: cannot parse '%s'", line);
-      counters.push_back('{int'(index), value[31:0], high[31:0]});
+      if (index < 64) counters.push_back('{-1, int'(index), value[31:0], high[31:0]});
+      else counters.push_back('{int'((index - 64) / 32), int'(index % 32), value[31:0], high[31:0]});
     end
     $fclose(fd);
   endfunction

@@ -1,6 +1,7 @@
 // Protocol and reset rules seen at the ports of the top.
 module igz_tb_port_checks #(
-    parameter bit FRAME_INPUT = 1'b0  // packet variant, whose input cannot be stalled
+    parameter bit          FRAME_INPUT = 1'b0,  // packet variant, whose input cannot be stalled
+    parameter int unsigned BEAMS       = 1
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -22,8 +23,12 @@ module igz_tb_port_checks #(
     input logic [31:0] i_rdata,
     input logic [ 1:0] i_rresp,
     input logic        i_irq,
-    input logic        i_trig
+    input logic [BEAMS-1:0] i_trig
 );
+
+  // The stream input of the four-beam build is never stalled either
+  localparam bit ALWAYS_READY = FRAME_INPUT || BEAMS > 1;
+  localparam string INPUT_READY = FRAME_INPUT ? "o_frame_tready" : "o_spec_tready";
 
   int trig_pulses = 0;
   int errors = 0;
@@ -36,7 +41,8 @@ module igz_tb_port_checks #(
   initial
     forever begin
       @(posedge i_clk);
-      if (i_check_en && i_rst_n && i_trig === 1'b1) trig_pulses++;
+      if (i_check_en && i_rst_n)
+        for (int beam = 0; beam < BEAMS; beam++) if (i_trig[beam] === 1'b1) trig_pulses++;
     end
 
   // ==========================================================================
@@ -62,7 +68,7 @@ module igz_tb_port_checks #(
 
   a_outputs_low_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_check_en)
-    !i_rst_n |=> !i_cand_tvalid && !i_bvalid && !i_rvalid && !i_irq && !i_trig)
+    !i_rst_n |=> !i_cand_tvalid && !i_bvalid && !i_rvalid && !i_irq && i_trig == '0)
   else fail("an output is high after a reset cycle");
 
   a_outputs_known :
@@ -82,17 +88,18 @@ module igz_tb_port_checks #(
   else fail("a control output is unknown out of reset");
 
   // The frame input also stays low in the first cycle after reset, and is
-  // high at every other time because a MAC cannot be held off.
-  if (FRAME_INPUT) begin : g_frame_ready
+  // high at every other time because a MAC cannot be held off. The stream
+  // input at BEAMS > 1 follows the same rule, dropping what it cannot keep.
+  if (ALWAYS_READY) begin : g_frame_ready
     a_frame_ready_late :
     assert property (@(posedge i_clk) disable iff (!i_check_en) $rose(i_rst_n) |-> !i_in_tready)
-    else fail("o_frame_tready high in the first cycle after reset");
+    else fail({INPUT_READY, " high in the first cycle after reset"});
 
     a_frame_ready_high :
     assert property (@(posedge i_clk) disable iff (!i_check_en) i_rst_n && $past(
         i_rst_n
     ) |-> i_in_tready)
-    else fail("o_frame_tready low out of reset");
+    else fail({INPUT_READY, " low out of reset"});
 
     c_frame_first_cycle :
     cover property (@(posedge i_clk) disable iff (!i_check_en) $rose(i_rst_n) && i_in_tvalid);
@@ -144,12 +151,15 @@ module igz_tb_port_checks #(
   // ==========================================================================
   // TRIGGER
   // ==========================================================================
-  a_trig_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n) i_trig |=> !i_trig)
-  else fail("o_trig high for more than one cycle");
+  for (genvar beam = 0; beam < BEAMS; beam++) begin : g_trig
+    a_trig_one_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)
+      i_trig[beam] |=> !i_trig[beam])
+    else fail($sformatf("o_trig[%0d] high for more than one cycle", beam));
 
-  c_trig :
-  cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n) i_trig);
+    c_trig :
+    cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n) i_trig[beam]);
+  end
 
   c_cand_stall :
   cover property (@(posedge i_clk) disable iff (!i_check_en || !i_rst_n)

@@ -1,11 +1,13 @@
 // Spectrum source for the stream input, one beat at a time.
-module igz_tb_spec_src (
-    input  logic        i_clk,
-    output logic        o_tvalid,
-    input  logic        i_tready,
-    output logic [63:0] o_tdata,
-    output logic        o_tlast,
-    output logic [47:0] o_tuser
+module igz_tb_spec_src #(
+    parameter int unsigned USER_W = 48  // 50 at BEAMS > 1, the beam above the counter
+) (
+    input  logic              i_clk,
+    output logic              o_tvalid,
+    input  logic              i_tready,
+    output logic [      63:0] o_tdata,
+    output logic              o_tlast,
+    output logic [USER_W-1:0] o_tuser
 );
 
   longint beats_sent = 0;
@@ -32,11 +34,11 @@ module igz_tb_spec_src (
   endtask
 
   // Offer one beat and hold it until it is taken
-  task automatic send_beat(input logic [63:0] data, input logic last, input logic [47:0] user);
+  task automatic send_beat(input logic [63:0] data, input logic last, input logic [49:0] user);
     o_tvalid = 1'b1;
     o_tdata  = data;
     o_tlast  = last;
-    o_tuser  = user;
+    o_tuser  = user[USER_W-1:0];
     do @(posedge i_clk); while (i_tready !== 1'b1);
     beats_sent++;
     @(negedge i_clk);
@@ -44,9 +46,10 @@ module igz_tb_spec_src (
   endtask
 
   // One spectrum of random powers, NCHAN/8 beats back to back
-  task automatic send_random_spectrum(input int nchan, input logic [47:0] count);
+  task automatic send_random_spectrum(input int nchan, input logic [47:0] count,
+                                      input logic [1:0] beam = 2'd0);
     for (int beat = 0; beat < nchan / 8; beat++) begin
-      send_beat({$urandom(), $urandom()}, beat == nchan / 8 - 1, beat == 0 ? count : 48'h0);
+      send_beat({$urandom(), $urandom()}, beat == nchan / 8 - 1, beat == 0 ? {beam, count} : 50'h0);
     end
   endtask
 

@@ -4,7 +4,13 @@ module tb_top
   import igz_tb_pkg::*;
 #(
     parameter int unsigned NCHAN   = 32,
-    parameter int unsigned NDM_MAX = 64
+`ifdef IGZ_BEAMS4
+    parameter int unsigned NDM_MAX = TEST4_NDM,
+    parameter int unsigned BEAMS   = 4
+`else
+    parameter int unsigned NDM_MAX = 64,
+    parameter int unsigned BEAMS   = 1
+`endif
 );
 
   localparam int RESET_CYCLES = 10;
@@ -13,16 +19,20 @@ module tb_top
   localparam logic [1:0] RESP_DECERR = 2'd3;
   localparam int NO_ORD = 32'h7FFF_FFFF;
   localparam logic [31:0] FIRST_ACCESS_PORT = 32'h0000_5A5A;
+  localparam int USER_W = COUNT_W + ((BEAMS > 1) ? BEAM_W : 0);
 
   // ==========================================================================
   // HARNESS AND SCOREBOARD
   // ==========================================================================
   igz_tb_harness #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_harness ();
 
-  igz_tb_scoreboard u_sb (
+  igz_tb_scoreboard #(
+      .BEAMS(BEAMS)
+  ) u_sb (
       .i_clk        (u_harness.clk),
       .i_rst_n      (u_harness.rst_n),
       .i_spec_tvalid(u_harness.in_tvalid),
@@ -57,6 +67,7 @@ module tb_top
   trigger_q_t  triggers;
   counter_q_t  counters;
 
+  logic [3:0]  restarts;  // beams whose source numbering restarts
   int          spectra_sent;
   int          program_ord;  // ordinal of the next register access not yet done
 
@@ -100,14 +111,31 @@ module tb_top
 `endif
   endfunction
 
-  // Counter carried by the spectrum or frame that starts at beats[first]
-  function automatic bit input_count(int first, output logic [47:0] count);
+  // Counter and beam carried by the spectrum or frame that starts at beats[first]
+  function automatic bit input_count(int first, output logic [47:0] count, output int beam);
+    bit valid;
 `ifdef IGZ_VARIANT_PKT
-    return frame_sequence(beats, first, count);
+    valid = frame_sequence(beats, first, count, beam);
 `else
-    count = beats[first].user;
-    return 1;
+    valid = 1;
+    count = beats[first].user[COUNT_W-1:0];
+    beam  = int'(beats[first].user[COUNT_W+:BEAM_W]);
 `endif
+    if (BEAMS == 1) beam = 0;
+    return valid;
+  endfunction
+
+  // Counter of one beam that the one-beat input of first_cycle_access raises
+  function automatic bit first_access_beam_counts(int beam, int index);
+`ifdef IGZ_VARIANT_PKT
+    return 0;
+`else
+    return beam == 0 && index == BCNT_FE_SHORT;
+`endif
+  endfunction
+
+  function automatic logic [11:0] beam_counter_addr(int beam, int index);
+    return REG_BEAM_CNT_BASE + 12'(BEAM_CNT_STRIDE * beam) + 12'(4 * index);
   endfunction
 
   // ==========================================================================
@@ -147,7 +175,7 @@ module tb_top
   // Every register with a reset value, after first_cycle_access
   task automatic check_reset_values();
     expect_reg(REG_ID, ID_VALUE, '1);
-    expect_reg(REG_BUILD, {16'(NDM_MAX), 16'(NCHAN)}, '1);
+    expect_reg(REG_BUILD, {16'(NDM_MAX), 16'(NCHAN) | 16'((BEAMS - 1) << BUILD_BEAMS_LSB)}, '1);
     expect_reg(REG_CTRL, 0, '1);
     expect_reg(REG_STATUS, 0, '1);
     expect_reg(REG_IRQ_STATUS, 0, '1);
@@ -180,6 +208,14 @@ module tb_top
       if (index == CNT_CYCLES) continue;
       expect_reg(REG_CNT_BASE + 12'(4 * index), first_access_counts(index) ? 1 : 0, '1);
     end
+    if (BEAMS > 1) begin
+      expect_reg(REG_IRQ_BEAM, 0, '1);
+      expect_reg(REG_BEAM_SEL, 0, '1);
+      for (int beam = 0; beam < BEAMS; beam++)
+        for (int index = 0; index < 32; index++)
+          expect_reg(beam_counter_addr(beam, index),
+                     first_access_beam_counts(beam, index) ? 1 : 0, '1);
+    end
   endtask
 
   // Undo what first_cycle_access left behind
@@ -188,6 +224,9 @@ module tb_top
     u_harness.u_axil.write_ok(REG_CTRL, 32'(1 << CTRL_CNT_CLEAR));
     for (int index = 0; index < NCNT; index++)
       if (first_access_counts(index)) expect_reg(REG_CNT_BASE + 12'(4 * index), 0, '1);
+    for (int beam = 0; beam < BEAMS && BEAMS > 1; beam++)
+      for (int index = 0; index < 32; index++)
+        if (first_access_beam_counts(beam, index)) expect_reg(beam_counter_addr(beam, index), 0, '1);
   endtask
 
   // ==========================================================================
@@ -195,56 +234,74 @@ module tb_top
   // ==========================================================================
   // A first-beat counter more than 8 below the highest one so far starts a
   // new numbering, because the front end drops smaller steps back as late.
-  function automatic bit numbering_restarts();
+  // Each beam has a numbering of its own, and a bit in the result.
+  function automatic logic [3:0] numbering_restarts();
     bit first_beat;
-    bit have_count;
+    bit have_count[4];
     logic [47:0] count;
-    logic [47:0] highest;
+    logic [47:0] highest[4];
+    logic [3:0] restarts;
+    int beam;
     first_beat = 1;
-    have_count = 0;
-    highest    = 0;
+    restarts   = '0;
+    for (beam = 0; beam < 4; beam++) begin
+      have_count[beam] = 0;
+      highest[beam]    = 0;
+    end
     foreach (beats[i]) begin
-      if (first_beat && input_count(i, count)) begin
-        if (have_count && count + 48'd8 < highest) return 1;
-        if (!have_count || count > highest) highest = count;
-        have_count = 1;
+      if (first_beat && input_count(i, count, beam) && beam < 4) begin
+        if (have_count[beam] && count + 48'd8 < highest[beam]) restarts[beam] = 1'b1;
+        if (!have_count[beam] || count > highest[beam]) highest[beam] = count;
+        have_count[beam] = 1;
       end
       first_beat = beats[i].last;
     end
-    return 0;
+    return restarts;
   endfunction
 
   task automatic load_case();
     longint budget;
     read_meta(case_dir, meta);
-    if (meta.nchan != NCHAN || meta.ndm_max != NDM_MAX || meta.variant != VARIANT)
+    if (meta.nchan != NCHAN || meta.ndm_max != NDM_MAX || meta.variant != VARIANT ||
+        meta.beams != BEAMS)
       $fatal(
           1,
-          "case %s is for %s %0d/%0d, bench is %s %0d/%0d",
+          "case %s is for %s %0d/%0d of %0d beams, bench is %s %0d/%0d of %0d beams",
           case_dir,
           meta.variant,
           meta.nchan,
           meta.ndm_max,
+          meta.beams,
           VARIANT,
           NCHAN,
-          NDM_MAX
+          NDM_MAX,
+          BEAMS
       );
     read_regs(case_dir, reg_ops);
 `ifdef IGZ_VARIANT_PKT
     read_frames(case_dir, beats);
 `else
-    read_input(case_dir, beats);
+    read_input(case_dir, USER_W, beats);
 `endif
     read_records(case_dir, records);
     read_triggers(case_dir, triggers);
     read_counters(case_dir, counters);
+    foreach (counters[i])
+      if (counters[i].beam >= int'(BEAMS) || (BEAMS == 1 && counters[i].beam >= 0))
+        $fatal(1, "counters.txt: counter of beam %0d with BEAMS = %0d", counters[i].beam, BEAMS);
+    if (meta.unchecked != 0)
+      $display("note: records and triggers of beams %b are not checked", meta.unchecked);
     for (int i = 1; i < reg_ops.size(); i++)
       if (reg_ops[i].ord < reg_ops[i-1].ord)
         $fatal(1, "regs.txt: ordinals go backward at line %0d", i + 1);
 
     // Records may go backward only where the source numbering does
-    if (!meta.restart) meta.restart = numbering_restarts();
-    if (meta.restart) $display("note: source numbering restarts, record order check off");
+    restarts = meta.restart ? 4'hF : numbering_restarts();
+    if (BEAMS == 1) restarts = {4{restarts[0]}};
+    meta.restart = (restarts != 0);
+    if (BEAMS == 1 && meta.restart) $display("note: source numbering restarts, record order check off");
+    if (BEAMS > 1 && meta.restart)
+      $display("note: source numbering restarts, record order check off in beams %b", restarts);
 
     if (meta.reset_cycles > 0 && (meta.reset_beat < 0 || meta.reset_beat >= beats.size()))
       $fatal(1, "meta.txt: reset_beat %0d is outside the input", meta.reset_beat);
@@ -320,31 +377,44 @@ module tb_top
   endtask
 
   // In the sink-stall case the DUT may drop more records than the model did,
-  // and the scoreboard counts those extra drops.
+  // and the scoreboard counts those extra drops, in all and per beam.
   task automatic check_counters();
     logic [31:0] value;
     logic [31:0] expected;
     logic [31:0] highest;
     logic [1:0] resp;
-    bit fifo_drop_listed;
-    fifo_drop_listed = 0;
-    foreach (counters[i]) if (counters[i].index == CNT_CL_FIFO_DROP) fifo_drop_listed = 1;
-    if (meta.sink_stall && !fifo_drop_listed) counters.push_back('{CNT_CL_FIFO_DROP, 0, 0});
+    logic [11:0] addr;
+    int drops;
+    bit fifo_drop_listed[5];  // global, then each beam
+    foreach (fifo_drop_listed[k]) fifo_drop_listed[k] = 0;
+    foreach (counters[i])
+      if (counters[i].index == (counters[i].beam < 0 ? CNT_CL_FIFO_DROP : BCNT_CL_FIFO_DROP))
+        fifo_drop_listed[counters[i].beam+1] = 1;
+    if (meta.sink_stall && !fifo_drop_listed[0]) counters.push_back('{-1, CNT_CL_FIFO_DROP, 0, 0});
+    for (int beam = 0; beam < BEAMS && BEAMS > 1; beam++)
+      if (meta.sink_stall && !fifo_drop_listed[beam+1] && !meta.unchecked[beam])
+        counters.push_back('{beam, BCNT_CL_FIFO_DROP, 0, 0});
     foreach (counters[i]) begin
       expected = counters[i].value;
       highest  = counters[i].high;
-      if (meta.sink_stall && counters[i].index == CNT_CL_FIFO_DROP) begin
-        expected += u_sb.records_dropped;
-        highest += u_sb.records_dropped;
+      drops = counters[i].beam < 0 ? u_sb.records_dropped : u_sb.dropped[counters[i].beam];
+      if (meta.sink_stall &&
+          counters[i].index == (counters[i].beam < 0 ? CNT_CL_FIFO_DROP : BCNT_CL_FIFO_DROP)) begin
+        expected += drops;
+        highest += drops;
       end
-      if (meta.sink_stall && counters[i].index == CNT_CL_RECORDS) begin
-        expected -= u_sb.records_dropped;
-        highest -= u_sb.records_dropped;
+      if (meta.sink_stall &&
+          counters[i].index == (counters[i].beam < 0 ? CNT_CL_RECORDS : BCNT_CL_RECORDS)) begin
+        expected -= drops;
+        highest -= drops;
       end
-      u_harness.u_axil.read(REG_CNT_BASE + 12'(4 * counters[i].index), value, resp);
+      addr = counters[i].beam < 0 ? REG_CNT_BASE + 12'(4 * counters[i].index) :
+          beam_counter_addr(counters[i].beam, counters[i].index);
+      u_harness.u_axil.read(addr, value, resp);
       if (resp !== RESP_OKAY || $isunknown(value) || value < expected || value > highest)
         fail($sformatf(
-             "counter %0d = 0x%08h (response %0d), expected 0x%08h%s",
+             "counter %s%0d = 0x%08h (response %0d), expected 0x%08h%s",
+             counters[i].beam < 0 ? "" : $sformatf("of beam %0d ", counters[i].beam),
              counters[i].index,
              value,
              resp,
@@ -356,7 +426,7 @@ module tb_top
 
   task automatic run_case();
     u_sb.clear();
-    u_sb.load(records, triggers, meta.sink_stall, !meta.restart);
+    u_sb.load(records, triggers, meta.sink_stall, ~restarts, meta.unchecked);
     u_sb.arm();
     spectra_sent = 0;
     program_ord  = reg_ops.size() > 0 ? reg_ops[0].ord : NO_ORD;
