@@ -1,5 +1,104 @@
 """Constrained-random four-beam cases, drawn from one seed as JSON case descriptions."""
 
+import random
+
+NDM_PER_BEAM = 32  # test4: 128 trial DMs over four beams
+WIDTHS = [1, 1, 2, 2, 3, 4, 6, 8, 12, 16]
+
+# Faults that one beam may carry, and the variants they apply to
+FAULTS = {
+    "jump": ("stream", "pkt"),
+    "outage": ("stream", "pkt"),
+    "restart": ("stream", "pkt"),
+    "storm": ("stream", "pkt"),
+    "step": ("stream", "pkt"),
+    "displace": ("pkt",),
+    "beam_id": ("pkt",),
+}
+
+
+def blank_slots(max_delay, decim, warm=1):
+    """Input slots after the start in which the search is still blanked, with margin."""
+    return (max_delay + 16 + 4 * warm + 12) * decim + 20
+
+
+def draw_pulses(rng, first, last, ndm, count):
+    pulses = []
+    for _ in range(count):
+        pulses.append({
+            "at": rng.randint(first, last),
+            "trial": rng.randint(0, ndm - 1),
+            "width": rng.choice(WIDTHS),
+            "snr": rng.choice([25, 30, 40, 60]),
+        })
+    return sorted(pulses, key=lambda pulse: pulse["at"])
+
+
+def draw_fault(rng, kind, first, last, decim):
+    at = rng.randint(first, last)
+    if kind == "jump":
+        return {"errors": [{"at": at, "kind": "skip", "count": rng.randint(1, 8)}]}
+    if kind == "outage":
+        return {"timing": {"outages": [{"at": at, "length": rng.randint(2, 12 * decim)}]}}
+    if kind == "restart":
+        return {"errors": [{"at": at, "kind": "restart", "count": rng.randint(0, 5000)}]}
+    if kind == "storm":
+        return {"flood": {"from": at, "length": rng.randint(8, 40) * decim,
+                          "amplitude": rng.choice([6.0, 8.0, 10.0])}}
+    if kind == "step":
+        return {"count_step": rng.choice([2, 3])}
+    if kind == "displace":
+        return {"errors": [{"at": at, "kind": "displace", "by": rng.randint(1, 12)}]}
+    return {"packet": {"faults": [{"at": at, "beam": rng.choice([4, 5, 128, 255])}]}}
+
 
 def random_case(seed, variant):
-    raise NotImplementedError("four-beam draw")
+    rng = random.Random(40_000 + 97 * seed + (1 if variant == "pkt" else 0))
+    decim = rng.choice([1, 1, 2, 4, 8])
+    max_delay = rng.choice([12, 40, 60, 100])
+    ndm = rng.choice([16, 32])
+    w = rng.randint(1, 8)
+    decimated_period = rng.choice([1000, 1200, 1600])
+    period = max(100, decimated_period // decim)
+    blank = blank_slots(max_delay, decim)
+    slots = blank + rng.randint(120, 200) * decim // 2 + 60
+    first, last = blank, slots - 40 - (w + 8) * decim
+
+    plan = {"ndm": ndm, "decim": decim, "w": w, "dm0": rng.randint(0, 8),
+            "dmwin": rng.randint(1, 8)}
+    interleave = {"order": rng.choice(["fixed", "random"])}
+    if rng.random() < 0.4:
+        interleave["phase"] = "random"
+    idle = [rng.randrange(4)] if rng.random() < 0.15 else []
+    if idle:
+        interleave["idle"] = idle
+
+    beams = [{"pulses": draw_pulses(rng, first, last, ndm, rng.randint(1, 3))} for _ in range(4)]
+    faulty = None
+    if rng.random() < 0.7:
+        faulty = rng.choice([beam for beam in range(4) if beam not in idle])
+        kind = rng.choice([name for name, variants in FAULTS.items() if variant in variants])
+        beams[faulty].update(draw_fault(rng, kind, first, last, decim))
+        if kind == "storm":
+            plan.update({"storm_hits": 64, "storm_batches": 2})
+
+    case = {
+        "name": f"fb_random_{variant}_{seed}",
+        "description": f"Four-beam case drawn from seed {seed}"
+                       + (f", a fault in beam {faulty}" if faulty is not None else ""),
+        "beams": 4,
+        "build": "test4",
+        "seed": 600 + seed,
+        "slots": slots,
+        "period": period,
+        "band": {"f_lo": 1200, "f_hi": 1500, "max_delay": max_delay},
+        "plan": plan,
+        "interleave": interleave,
+        "beam": beams,
+    }
+    if variant == "pkt":
+        case["variant"] = "pkt"
+        case["fe"] = {"timeout": rng.choice([period // 4, period, 2 * period])}
+    if rng.random() < 0.5:
+        case["bench"] = {"sink_ready": rng.choice([40, 70, 90])}
+    return case
