@@ -85,6 +85,47 @@ def bench_plusargs(bundle):
     return [line.strip() for line in path.read_text().splitlines() if line.strip()]
 
 
+def bench_command(variant, args, plusargs):
+    variant_define = [f"+define+IGZ_VARIANT_{variant.upper()}"]
+    if args.beams > 1:
+        variant_define.append(f"+define+IGZ_BEAMS{args.beams}")
+    cmd = shlex.split(args.sim) + variant_define + [
+        "-f", f"rtl/igz_frb_{variant}.f", "-f", "dv/tb/files.f", "--top", "tb_top"
+    ] + plusargs + [f"+SEED={args.seed}"]
+    if args.random_start:
+        cmd += shlex.split(args.random_start) + [f"igz_frb_{variant}"]
+    return cmd
+
+
+# A four-beam random case is drawn here and generated like a listed case. The
+# model refuses a draw that would put a checked beam near an input slot drop,
+# and the next attempt of the same seed is taken then.
+def run_random_case(name, variant, seed, plusargs, args, out_dir, attempts=6):
+    log = out_dir / f"{name}.log"
+    bundle = out_dir / "cases" / name
+    case_file = out_dir / "cases" / f"{name}.json"
+    case_file.parent.mkdir(parents=True, exist_ok=True)
+    gen_log = out_dir / f"{name}.gen.log"
+    took = 0.0
+    notes = ""
+    for attempt in range(attempts):
+        case_file.write_text(json.dumps(random_case(seed, variant, attempt), indent=1) + "\n")
+        gen = [sys.executable, "-m", "igz_model", "gen", "--case", str(case_file),
+               "--seed", str(args.seed), "--out", str(bundle), "--variant", variant]
+        code, more = run(gen, gen_log, args.timeout, args.seed)
+        took += more
+        text = Path(gen_log).read_text(errors="replace")
+        notes += f"draw {seed} attempt {attempt}: exit {code}\n" + text.split("\n", 2)[-1]
+        if code == 0:
+            break
+    else:
+        Path(log).write_text(notes + f"\nno accepted draw in {attempts} attempts\n")
+        return name, False, took
+    cmd = bench_command(variant, args, plusargs + [f"+CASE={bundle}"] + bench_plusargs(bundle))
+    code, more = run(cmd, log, args.timeout, args.seed, notes)
+    return name, passed(code, log), took + more
+
+
 def run_test(name, kind, variant, target, args, out_dir):
     log = out_dir / f"{name}.log"
     sim = shlex.split(args.sim)
@@ -108,12 +149,9 @@ def run_test(name, kind, variant, target, args, out_dir):
         if cases:
             bundle = out_dir / "cases" / name
             if cases[0].startswith("random:") and args.beams > 1:
-                case_file = out_dir / "cases" / f"{name}.json"
-                case_file.parent.mkdir(parents=True, exist_ok=True)
-                draw = int(cases[0].split(":", 1)[1])
-                case_file.write_text(json.dumps(random_case(draw, variant), indent=1) + "\n")
-                source = ["--case", str(case_file)]
-            elif cases[0].startswith("random:"):
+                return run_random_case(name, variant, int(cases[0].split(":", 1)[1]), plusargs,
+                                       args, out_dir)
+            if cases[0].startswith("random:"):
                 source = ["--random", cases[0].split(":", 1)[1]]
             else:
                 source = ["--case", cases[0]]

@@ -52,8 +52,9 @@ def draw_fault(rng, kind, first, last, decim):
     return {"packet": {"faults": [{"at": at, "beam": rng.choice([4, 5, 128, 255])}]}}
 
 
-def random_case(seed, variant):
-    rng = random.Random(40_000 + 97 * seed + (1 if variant == "pkt" else 0))
+def random_case(seed, variant, attempt=0):
+    """The case of a seed. A later attempt draws afresh, for a case the model refuses."""
+    rng = random.Random(40_000 + 97 * seed + (1 if variant == "pkt" else 0) + 7_919 * attempt)
     decim = rng.choice([1, 1, 2, 4, 8])
     max_delay = rng.choice([12, 40, 60, 100])
     ndm = rng.choice([16, 32])
@@ -82,6 +83,10 @@ def random_case(seed, variant):
         if kind == "storm":
             plan.update({"storm_hits": 64, "storm_batches": 2})
 
+    # A stepping source may fill its own input slots, at times that depend
+    # on the sweeps, so the model leaves that beam's results out
+    unchecked = [faulty] if faulty is not None and kind == "step" else []
+
     case = {
         "name": f"fb_random_{variant}_{seed}",
         "description": f"Four-beam case drawn from seed {seed}"
@@ -96,6 +101,8 @@ def random_case(seed, variant):
         "interleave": interleave,
         "beam": beams,
     }
+    if unchecked:
+        case["unchecked_beams"] = unchecked
     if variant == "pkt":
         case["variant"] = "pkt"
         case["fe"] = {"timeout": rng.choice([period // 4, period, 2 * period])}
