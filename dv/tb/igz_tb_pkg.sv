@@ -381,8 +381,7 @@ package igz_tb_pkg;
   endfunction
 
   // INDEX VALUE, or INDEX LOW HIGH where the model bounds a count that
-  // depends on timing it does not follow. The counter sits at 0x100 + 4
-  // INDEX, so INDEX 64 + 32 b + i is counter i of beam b.
+  // depends on timing it does not follow
   function automatic void read_counters(string dir, ref counter_q_t counters);
     int fd;
     string line;
@@ -398,14 +397,45 @@ package igz_tb_pkg;
       if (fields.size() == 2) fields.push_back(fields[1]);
       if (fields.size() != 3 || !parse_dec(
               fields[0], index
-          ) || index < 0 || index >= 64 + 32 * igz_pkg::BEAMS_LIMIT || !parse_hex(
+          ) || index < 0 || index > 63 || !parse_hex(
               fields[1], value
           ) || !parse_hex(
               fields[2], high
           ) || high >= 64'h1_0000_0000 || value > high)
         $fatal(1, "counters.txt: cannot parse '%s'", line);
-      if (index < 64) counters.push_back('{-1, int'(index), value[31:0], high[31:0]});
-      else counters.push_back('{int'((index - 64) / 32), int'(index % 32), value[31:0], high[31:0]});
+      counters.push_back('{-1, int'(index), value[31:0], high[31:0]});
+    end
+    $fclose(fd);
+  endfunction
+
+  // BEAM INDEX VALUE, or BEAM INDEX LOW HIGH, for the counters of one beam.
+  // Only four-beam cases have the file.
+  function automatic void read_beam_counters(string dir, ref counter_q_t counters);
+    int fd;
+    string line;
+    string fields[$];
+    longint beam;
+    longint index;
+    logic [63:0] value;
+    logic [63:0] high;
+    fd = $fopen({dir, "/beam_counters.txt"}, "r");
+    if (fd == 0) return;
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() == 3) fields.push_back(fields[2]);
+      if (fields.size() != 4 || !parse_dec(
+              fields[0], beam
+          ) || beam < 0 || beam >= igz_pkg::BEAMS_LIMIT || !parse_dec(
+              fields[1], index
+          ) || index < 0 || index > 31 || !parse_hex(
+              fields[2], value
+          ) || !parse_hex(
+              fields[3], high
+          ) || high >= 64'h1_0000_0000 || value > high)
+        $fatal(1, "beam_counters.txt: cannot parse '%s'", line);
+      counters.push_back('{int'(beam), int'(index), value[31:0], high[31:0]});
     end
     $fclose(fd);
   endfunction

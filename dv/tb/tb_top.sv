@@ -286,9 +286,10 @@ module tb_top
     read_records(case_dir, records);
     read_triggers(case_dir, triggers);
     read_counters(case_dir, counters);
+    read_beam_counters(case_dir, counters);
     foreach (counters[i])
       if (counters[i].beam >= int'(BEAMS) || (BEAMS == 1 && counters[i].beam >= 0))
-        $fatal(1, "counters.txt: counter of beam %0d with BEAMS = %0d", counters[i].beam, BEAMS);
+        $fatal(1, "beam_counters.txt: beam %0d with BEAMS = %0d", counters[i].beam, BEAMS);
     if (meta.unchecked != 0)
       $display("note: records and triggers of beams %b are not checked", meta.unchecked);
     for (int i = 1; i < reg_ops.size(); i++)
