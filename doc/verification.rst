@@ -529,7 +529,9 @@ The DUT, its clock and reset, the bus models and the port assertions are
 placed in ``igz_tb_harness``, which is instantiated as ``u_harness`` by both
 ``tb_top`` and the occupancy bench (``dv/tests/targets``). The scoreboard is
 kept in ``tb_top`` because the occupancy bench has no model to compare with.
-The DUT is therefore reached as ``tb_top.u_harness.u_dut``. The directed
+The DUT is therefore reached as ``tb_top.u_harness.g_one_beam.u_dut``, or
+``g_beams.u_dut`` in the four-beam bench. The single-beam instance passes no
+``BEAMS``, so the gate-level wrappers can stand in for the top. The directed
 register tests are in ``dv/tests/regs`` and are included into the
 testbench.
 
@@ -586,6 +588,7 @@ of that variant.
    make test VARIANT=stream,pkt       # both, as in CI, each row once
    make test TEST=top_pkt_restart     # one test, in the variant of its row
    make test SEED=3                   # another run seed (see *Seeds*)
+   make test VARIANT=stream,pkt BEAMS=4   # the four-beam list on test4
 
 A missing top file list fails every top-level and system row of its
 variant. A test that fails stays in the list and is entered in
@@ -645,6 +648,45 @@ bundle exactly. A record or trigger before the first spectrum of the replay
 is a leak. A reset that a packet case places inside its input
 (``packet.reset``) is part of the model run instead (see *Bundle of the
 packet variant*).
+
+Four-beam bench
+~~~~~~~~~~~~~~~
+
+With ``BEAMS=4`` the runner takes ``dv/tests/tests4.txt`` instead of
+``dv/tests/tests.txt`` and passes ``+define+IGZ_BEAMS4``, which gives
+``tb_top`` the test4 build (32 channels, 128 DMs, four beams). The bench
+refuses a bundle whose ``beams``, ``nchan`` or ``ndm_max`` differ from its
+own. The stream source drives the beam in ``tuser`` bits 49:48, and the
+packet bundles carry it in payload byte 5. The checks differ from the single
+beam as follows:
+
+* records are split by beat 0 bits 62:61 and compared per beam, in order
+  within a beam and in any order across beams, and a record with bit 63 set
+  or a beam of 4 or more fails;
+* the spectrum counter order and the restart rule apply per beam;
+* ``o_trig`` is checked bit by bit, each bit against the trigger lines of its
+  beam, for count, pulse width and bound;
+* the counters of ``beam_counters.txt`` are read at
+  ``0x200 + 0x80 b + 4 i``, and in a sink-stall case the records dropped in a
+  beam are added to that beam's ``CL_FIFO_DROP`` and taken from its
+  ``CL_RECORDS``;
+* records and triggers of the beams in ``unchecked_beams`` are counted but
+  not compared;
+* ``o_spec_tready`` must be high except in reset and the cycle after it, as
+  ``o_frame_tready`` is;
+* after a reset in mid-case the bench also expects ``BUILD`` [13:12] = 3,
+  ``IRQ_BEAM`` and ``BEAM_SEL`` at zero and every counter of every beam at
+  zero, except beam 0's ``FE_SHORT`` after the short spectrum of the stream
+  variant.
+
+``make test BEAMS=4 TEST=top_random SEED=n`` draws a four-beam case from seed
+``n`` with ``dv/tests/random_four_beam.py``: the plan, ``DECIM`` from 1 to 8,
+a fixed or random order and phase, sometimes an idle beam, one to three
+pulses per beam, and in most draws a fault in one beam (a jump, an outage, a
+restart, a storm, a stepping source, and for packets reordering or a beam id
+out of range). A beam with a stepping source is left unchecked. When the
+model refuses a draw that would bring a checked beam near a slot drop, the
+next attempt of the same seed is drawn, and the log names the attempt used.
 
 Register tests
 ~~~~~~~~~~~~~~
