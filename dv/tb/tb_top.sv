@@ -297,8 +297,11 @@ module tb_top
         $fatal(1, "regs.txt: ordinals go backward at line %0d", i + 1);
 
     // Records may go backward only where the source numbering does
-    restarts = meta.restart ? 4'hF : numbering_restarts();
-    if (BEAMS == 1) restarts = {4{restarts[0]}};
+    // A four-beam bundle's restart mark is for the whole input, so the beams
+    // are judged from their own numbering where the input shows a restart.
+    restarts = numbering_restarts();
+    if (BEAMS == 1) restarts = {4{meta.restart | restarts[0]}};
+    else if (meta.restart && restarts == 0) restarts = 4'hF;
     meta.restart = (restarts != 0);
     if (BEAMS == 1 && meta.restart) $display("note: source numbering restarts, record order check off");
     if (BEAMS > 1 && meta.restart)
