@@ -55,7 +55,7 @@ def draw_fault(rng, kind, first, last, decim):
 def random_case(seed, variant, attempt=0):
     """The case of a seed. A later attempt draws afresh, for a case the model refuses."""
     rng = random.Random(40_000 + 97 * seed + (1 if variant == "pkt" else 0) + 7_919 * attempt)
-    decim = rng.choice([1, 1, 2, 4, 8])
+    decim = rng.choice([1, 1, 2, 3, 4, 5, 6, 7, 8])
     max_delay = rng.choice([12, 40, 60, 100])
     ndm = rng.choice([16, 32])
     w = rng.randint(1, 8)
