@@ -415,6 +415,10 @@ module tb_top
       addr = counters[i].beam < 0 ? REG_CNT_BASE + 12'(4 * counters[i].index) :
           beam_counter_addr(counters[i].beam, counters[i].index);
       u_harness.u_axil.read(addr, value, resp);
+      if (highest != expected)
+        $display("counter %s%0d = 0x%08h, range 0x%08h to 0x%08h",
+                 counters[i].beam < 0 ? "" : $sformatf("of beam %0d ", counters[i].beam),
+                 counters[i].index, value, expected, highest);
       if (resp !== RESP_OKAY || $isunknown(value) || value < expected || value > highest)
         fail($sformatf(
              "counter %s%0d = 0x%08h (response %0d), expected 0x%08h%s",
