@@ -196,6 +196,7 @@ def run_test(name, kind, variant, target, args, out_dir):
 
 def main():
     global ROOT
+    home = ROOT
     parser = argparse.ArgumentParser()
     parser.add_argument("--beams", type=int, default=1, choices=sorted(LISTS),
                         help="beams of the build; 4 runs the four-beam list on the test build")
@@ -223,7 +224,7 @@ def main():
         return 1
 
     try:
-        listed = read_tests(Path(args.list) if args.list else ROOT / LISTS[args.beams])
+        listed = read_tests(Path(args.list) if args.list else home / LISTS[args.beams])
     except ValueError as error:
         print(error)
         print("0 passed, 1 failed")
