@@ -1175,6 +1175,68 @@ The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``), which *Front end and normalization* describes in its
 section *Verification*.
 
+Four-beam top-level tests
+-------------------------
+
+Every case of ``dv/tests/tests4.txt`` runs at the test4 build (32 channels,
+128 trials, 32 per beam) with a pulse of its own in every active beam. Row
+``fb_<case>`` replays case ``fb_<case>`` on the stream top and
+``fb_pkt_<case>`` on the packet top, except the packet-only cases, whose
+names already start with ``fb_pkt_``. A beam named as faulty is left out of
+the comparison only where the case lists it in ``unchecked_beams``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - ``interleave_fixed``, ``order_random``, ``phase_random``
+     - beams in fixed order and phase, in a random order in every round, and
+       at random fixed phases, records and triggers bit-exact in every beam
+   * - ``jump_decim1``, ``jump_decim8``
+     - a jump of ``GAP_FILL_MAX`` in beam 1 at DECIM 1 and 8, no fill or
+       drop in the clean beams (FB-1)
+   * - ``outage``, ``resync``, ``storm``
+     - an outage of 20 spectra in beam 2, a restart from 0 in beam 3, a
+       storm in beam 2, the other beams bit-exact, the faulty beam in
+       ``STATUS`` and ``IRQ_BEAM``
+   * - ``step3``, ``jumps8``
+     - a source stepping by 3 in beam 1 and four jumps of 8 in beam 2, the
+       faulty beam unchecked, the others bit-exact within ``W + 8`` (FB-3)
+   * - ``stop_restart``
+     - beams 1 to 3 stop and restart while beam 0's pulses give equal S/N at
+       neighbouring trials (``max_delay`` 12), records bit-exact (FB-4)
+   * - ``plan_switch``
+     - DECIM 1 to 2 with beams at three batch phases and beam 3 idle
+   * - ``sink_stall_flood``
+     - the sink stalled past overflow while beam 0 floods just under its
+       storm limit, each beam's records kept or dropped as the model gives
+       (FB-5)
+   * - ``pkt_held_decim1``, ``pkt_held_decim8``
+     - a pulse in beam 0 behind a held packet with all four beams in phase,
+       so four sweeps queue, trigger within ``W + 8`` (FB-6)
+   * - ``rate_decim1``, ``rate_decim6``, ``rate_decim8``
+     - the fastest input rate of four beams at each DECIM, no spectrum lost
+       (FB-2)
+   * - ``pkt_reorder_beyond``, ``pkt_beam_id``
+     - displacements of 8 and 12 in beam 1, and payload beam ids 4, 7 and 255
+       counted in ``PKT_BEAM``
+   * - ``dead_beam``
+     - a channel dead in beam 1 only, ``DEAD`` read through ``BEAM_SEL``
+   * - ``plan_refused``
+     - ``NDM`` above 32 and a largest delay above 504 refused with their
+       causes, the old plan running on
+   * - ``bad_spectra``, ``count_wrap``, ``gapped_bursty``
+     - short, long, duplicate and swapped spectra in two beams, numberings
+       far apart with a 48-bit wrap in beam 2, gapped beats with a long gap
+       and a burst
+
+The rows ``fb_interleave_backpressure`` and ``fb_storm_backpressure`` add
+sink and AXI4-Lite backpressure, ``fb_reset_mid_case`` and
+``fb_reset_one_cycle`` a reset in mid-traffic followed by an access in the
+first cycle after it, and ``fb_random_s1`` to ``fb_random_s4`` the
+four-beam draws of seeds 1 to 4.
+
 Model self-tests
 ----------------
 
