@@ -1223,6 +1223,10 @@ the comparison only where the case lists it in ``unchecked_beams``.
        counted in ``PKT_BEAM``
    * - ``dead_beam``
      - a channel dead in beam 1 only, ``DEAD`` read through ``BEAM_SEL``
+   * - ``rfi_one_beam``
+     - CW flagged by SK in beam 1 and impulses blanked in beam 2 with
+       zero-DM subtraction on, ``SKFLAG`` of beams 1 and 0 through
+       ``BEAM_SEL``
    * - ``plan_refused``
      - ``NDM`` above 32 and a largest delay above 504 refused with their
        causes, the old plan running on
