@@ -682,7 +682,8 @@ beam as follows:
 ``make test BEAMS=4 TEST=top_random SEED=n`` draws a four-beam case from seed
 ``n`` with ``dv/tests/random_four_beam.py``: the plan, ``DECIM`` from 1 to 8,
 a fixed or random order and phase, sometimes an idle beam, one to three
-pulses per beam, and in most draws a fault in one beam (a jump, an outage, a
+pulses per beam, in some draws a plan switch to another ``DECIM`` with
+pulses after its blanking, and in most draws a fault in one beam (a jump, an outage, a
 restart, a storm, a stepping source, and for packets reordering or a beam id
 out of range). A beam with a stepping source is left unchecked. When the
 model refuses a draw that would bring a checked beam near a slot drop, the

@@ -75,6 +75,23 @@ def random_case(seed, variant, attempt=0):
         interleave["idle"] = idle
 
     beams = [{"pulses": draw_pulses(rng, first, last, ndm, rng.randint(1, 3))} for _ in range(4)]
+
+    # A plan switch to another DECIM after the first part, with pulses after
+    # its blanking. COEF is rewritten for the new DECIM, so the delay in
+    # decimated samples scales by decim / new_decim.
+    plans = []
+    if rng.random() < 0.3:
+        choices = [new for new in range(1, 9) if new != decim and period * new >= 1000
+                   and max_delay * decim // new + 8 <= 480]
+        if choices:
+            new_decim = rng.choice(choices)
+            switch_at = slots
+            second = switch_at + blank_slots(max_delay * decim // new_decim, new_decim)
+            span = rng.randint(60, 100) * new_decim // 2
+            slots = second + span + 40 + (w + 8) * new_decim
+            plans = [{"after": switch_at, "plan": {"decim": new_decim}}]
+            for beam in beams:
+                beam["pulses"] += draw_pulses(rng, second, second + span, ndm, 1)
     faulty = None
     if rng.random() < 0.7:
         faulty = rng.choice([beam for beam in range(4) if beam not in idle])
@@ -101,6 +118,8 @@ def random_case(seed, variant, attempt=0):
         "interleave": interleave,
         "beam": beams,
     }
+    if plans:
+        case["plans"] = plans
     if unchecked:
         case["unchecked_beams"] = unchecked
     if variant == "pkt":
