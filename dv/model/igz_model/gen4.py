@@ -32,8 +32,10 @@ CASE_KEYS = (
     "deadline_margin",
 )
 
-# Pessimistic factor on the sweep time in the estimate of stream slot use
-SLOT_SWEEP_FACTOR = 1.5
+# Margin on the sweep time in the estimate of stream slot use, which already
+# takes every batch to wait for three other sweeps
+SLOT_SWEEP_FACTOR = 1.1
+NORM_OVERHEAD = 4  # cycles between two spectra at norm's input
 
 
 def beam_seed(seed, beam):
@@ -99,23 +101,25 @@ class BeamCaseBuilder(CaseBuilder):
         slots = max(sub.slots for sub in self.subs)
         self.slot_starts = [self.lead_in + k * self.period for k in range(slots + 1)]
         quarter = self.period // self.beams
-        rounds = {}
+        rounds = []
+        if self.order == "random":
+            rounds = [[int(v) for v in self.rng.permutation(self.beams)] for _ in range(slots)]
         sends = []
         for beam, sub in enumerate(self.subs):
             sub.build_schedule()
             if self.variant == "pkt":
                 insert_frames(sub)
+            if rounds:
+                shift = [quarter * rounds[k].index(beam) for k in range(sub.slots)]
+                sub.slot_starts = [start + shift[k] for k, start in enumerate(sub.slot_starts)]
             if beam in self.idle:
                 continue
             sched = sub.schedule
             parent = None
             for index, start in enumerate(sched.starts):
                 if start is not None:
-                    if self.order == "random":
-                        position = sched.positions[index]
-                        if position not in rounds:
-                            rounds[position] = [int(v) for v in self.rng.permutation(self.beams)]
-                        start += quarter * rounds[position].index(beam)
+                    if rounds:
+                        start += shift[sched.positions[index]]
                         sched.starts[index] = start
                     parent = start
                 if parent is None:
@@ -274,6 +278,7 @@ class BeamCaseBuilder(CaseBuilder):
     def check_packet_slots(self):
         for beam, fe in enumerate(self.result.front_end):
             ranged = P.beam_counter_index(beam, "FE_SLOT_DROP") in self.counter_ranges
+            ranged |= P.CNT4["PKT_FULL"] in self.counter_ranges
             if beam in self.unchecked or ranged:
                 continue
             if fe.slots.peak > SLOT_MARGIN:
@@ -301,34 +306,46 @@ class BeamCaseBuilder(CaseBuilder):
     def check_stream_slots(self):
         """Warn where a checked beam may find its two input slots full.
 
-        Norm takes a spectrum in NCHAN / 2 cycles, a beam holds at most four
-        batches between norm and the end of their sweeps, and the engines run
-        one sweep at a time, each taken as SLOT_SWEEP_FACTOR times its nominal
-        length. A spectrum holds its slot from its first beat until norm takes
-        it, or until its last beat if it is not sent on.
+        Norm takes one spectrum at a time, NCHAN / 2 cycles each, in the
+        order the front ends decided them, except that a beam without credit
+        lets the others pass. A beam has credit while fewer than four of its
+        batches wait for the end of their sweeps, and a complete batch waits
+        at most three other sweeps before its own, each taken as
+        SLOT_SWEEP_FACTOR times 16 cycles a trial plus 96. A spectrum holds
+        its slot from its first beat until norm has taken it, or until its
+        last beat if it is not sent on.
         """
         result = self.result
         decim = min(plan["decim"] for _, plan in self.plans)
-        sweep = SLOT_SWEEP_FACTOR * result.searches[0].sweep_cycles
+        ndm = min(plan["ndm"] for _, plan in self.plans)
+        sweep = SLOT_SWEEP_FACTOR * (16 * ndm + 96)
+        length = self.nchan / 2 + NORM_OVERHEAD
         taken = {}
-        norm_free = 0.0
-        engine_free = 0.0
+        intake = []  # cycles in which norm takes a spectrum, as (start, end)
+        beam_free = [0.0] * self.beams
         sweep_ends = [[] for _ in range(self.beams)]
         filled = [0] * self.beams  # spectra in the beam's open batch
         for beam, spectrum in result.outputs:
-            start = max(float(spectrum.cycle) + 1, norm_free)
+            ready = max(float(spectrum.cycle) + 1, beam_free[beam])
             if filled[beam] == 0:
-                pending = sorted(end for end in sweep_ends[beam] if end > start)
+                pending = sorted(end for end in sweep_ends[beam] if end > ready)
                 if len(pending) >= P.STAGE_SLOTS:
-                    start = pending[len(pending) - P.STAGE_SLOTS]
-            norm_free = start + self.nchan / 2
+                    ready = pending[len(pending) - P.STAGE_SLOTS]
+            intake = [span for span in intake if span[1] > spectrum.cycle]
+            start = ready
+            for begin, end in sorted(intake):
+                if start + length <= begin:
+                    break
+                start = max(start, end)
+            intake.append((start, start + length))
+            beam_free[beam] = start + length
             filled[beam] += 1
             if filled[beam] == 4 * decim:
                 filled[beam] = 0
-                engine_free = max(engine_free, norm_free + self.nchan) + sweep
-                sweep_ends[beam].append(engine_free)
+                previous = max(sweep_ends[beam], default=0.0)
+                sweep_ends[beam].append(max(previous, beam_free[beam] + self.nchan) + self.beams * sweep)
             if spectrum.source >= 0:
-                taken[spectrum.source] = start
+                taken[spectrum.source] = beam_free[beam]
         busy = [[] for _ in range(self.beams)]
         for beam, item in result.arrivals:
             if beam >= self.beams or beam in self.unchecked:
