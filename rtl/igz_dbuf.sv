@@ -99,7 +99,7 @@ module igz_dbuf
 
   // Entries of the sample's beam and of the swept beam. With one beam they
   // are indexed by a constant, so no read can pass the end of an array.
-  logic         in_full;  // every slot of the sample's beam is staged
+  logic         in_full;  // every slot of the valid sample's beam is staged
   logic         in_restart;  // restart of the slot being filled so far
   slot_t        sweep_head;  // slot of the batch in its sweep
   region_word_t sweep_next;  // next word of the swept beam's region
@@ -107,7 +107,7 @@ module igz_dbuf
   if (BEAMS > 1) begin : g_in_beam
     assign in_beam    = bidx_t'(i_samp.beam);
     assign in_slot    = fill_slot_r[in_beam];
-    assign in_full    = full_r[in_beam];
+    assign in_full    = i_samp_valid && full_r[in_beam];
     assign in_restart = tags_r[in_beam][in_slot].restart;
     assign sweep_head = head_slot_r[sweep_beam_r];
     assign sweep_next = wr_word_r[sweep_beam_r];
@@ -123,7 +123,8 @@ module igz_dbuf
   // Every beam has its own slots, so a full beam holds back only its own
   // samples. Credits at norm keep this from happening in operation. The
   // full flags are registered to keep the path from the sample's beam to
-  // ready short.
+  // ready short. The beam of an invalid sample is not looked at, so ready
+  // stays known while the input holds unwritten data after reset.
   assign lane = i_samp.t[1:0];
   assign o_samp_ready = live_r && !in_full;
   assign take = i_samp_valid && o_samp_ready;
