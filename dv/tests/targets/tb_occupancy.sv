@@ -3,13 +3,19 @@ module tb_occupancy
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = FULL_NCHAN,
-    parameter int unsigned NDM_MAX = FULL_NDM
+    parameter int unsigned NDM_MAX = FULL_NDM,
+`ifdef IGZ_BEAMS4
+    parameter int unsigned BEAMS   = 4
+`else
+    parameter int unsigned BEAMS   = 1
+`endif
 );
 
   localparam int RESET_CYCLES = 10;
   localparam logic [1:0] RESP_OKAY = 2'd0;
 
-  localparam longint PERIOD = 6144;  // cycles per input spectrum at 96 MHz
+  localparam longint PERIOD = 6144;  // cycles per input spectrum of one beam at 96 MHz
+  localparam longint BEAM_OFFSET = PERIOD / BEAMS;  // beam b starts b offsets into a period
   localparam longint TIMEOUT = PERIOD / 4;
   localparam int MIN_SPECTRA = 300;
   localparam int LEAD_IN_LIMIT = 40;  // spectra allowed for the first plan to switch
@@ -17,7 +23,8 @@ module tb_occupancy
   localparam real OCCUPANCY_TARGET = 0.70;
 
   localparam int BEATS = NCHAN / 8;
-  localparam int MAX_DELAY = DEPTH - DELAY_MARGIN;  // deepest delay a plan may have
+  localparam int NDM = NDM_MAX / BEAMS;  // trials per beam
+  localparam int MAX_DELAY = DEPTH / BEAMS - DELAY_MARGIN;  // deepest delay a plan may have
   localparam real F_HI = 1500.0;  // MHz, channel 0
   localparam real F_LO = 1200.0;
   localparam longint FIRST_COUNT = 1000;
@@ -27,7 +34,8 @@ module tb_occupancy
   // ==========================================================================
   igz_tb_harness #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_harness ();
 
   // ==========================================================================
@@ -36,14 +44,14 @@ module tb_occupancy
   int unsigned seed;
   int          noise_seed;
   int          errors;
-  int          spectra;  // spectra in the measured interval
+  int          spectra;  // spectra of each beam in the measured interval
   longint      cycle;
   longint      cycle_limit;
   longint      start_cycle;  // cycle of the first beat of spectrum 0
   bit          source_run;
   bit          source_stop;
   bit          source_done;
-  int          spectra_sent;
+  int          spectra_sent;  // of every beam
   int          late_starts;  // spectra held back past their due cycle
   bit          measuring;
   longint      tready_low_run;
@@ -95,7 +103,7 @@ module tb_occupancy
   // so that the last trial of the lowest channel is the deepest delay a plan
   // may have.
   function automatic longint largest_coef();
-    return ((longint'(MAX_DELAY) + 1) * 65536 - 32768 - 1) / (NDM_MAX - 1);
+    return ((longint'(MAX_DELAY) + 1) * 65536 - 32768 - 1) / (NDM - 1);
   endfunction
 
   function automatic void make_coef();
@@ -122,7 +130,7 @@ module tb_occupancy
     longint best;
     best = 0;
     foreach (coef[c]) if (coef[c] > best) best = coef[c];
-    return int'((best * (NDM_MAX - 1) + 32768) >> 16);
+    return int'((best * (NDM - 1) + 32768) >> 16);
   endfunction
 
   task automatic write_checked(input logic [11:0] addr, input logic [31:0] data);
@@ -144,12 +152,19 @@ module tb_occupancy
     value = longint'(data);
   endtask
 
+  task automatic read_beam_counter(input int beam, input int index, output longint value);
+    logic [31:0] data;
+    read_checked(REG_BEAM_CNT_BASE + 12'(BEAM_CNT_STRIDE * beam + 4 * index), data);
+    value = longint'(data);
+  endtask
+
   // Watchdog at the nominal period, then an observing plan with RFI excision on
   task automatic program_plan();
     logic [31:0] status;
     logic [31:0] data;
     read_checked(REG_BUILD, data);
-    if (data != {16'(NDM_MAX), 16'(NCHAN)}) fail($sformatf("BUILD 0x%08h", data));
+    if (data != {16'(NDM_MAX), 16'(NCHAN) | 16'((BEAMS - 1) << BUILD_BEAMS_LSB)})
+      fail($sformatf("BUILD 0x%08h", data));
 
     write_checked(REG_FE_PERIOD, 32'(PERIOD));
     write_checked(REG_FE_TIMEOUT, 32'(TIMEOUT));
@@ -157,7 +172,7 @@ module tb_occupancy
     make_coef();
     for (int c = 0; c < NCHAN; c++) write_checked(REG_COEF_BASE + 12'(4 * c), 32'(coef[c]));
 
-    write_checked(REG_PLAN_NDM, NDM_MAX);
+    write_checked(REG_PLAN_NDM, NDM);
     write_checked(REG_PLAN_DM0, 0);
     write_checked(REG_PLAN_DECIM, 1);
     write_checked(REG_PLAN_SK, 32'h0000_0108);  // SK on, M = 256
@@ -173,14 +188,14 @@ module tb_occupancy
     read_checked(REG_MAX_DELAY, data);
     if (data[15:0] != 16'(expected_max_delay()))
       fail($sformatf("MAX_DELAY %0d, expected %0d", data[15:0], expected_max_delay()));
-    $display("plan: NDM %0d, largest COEF 0x%06h, largest delay %0d", NDM_MAX, coef[NCHAN-1],
+    $display("plan: NDM %0d, largest COEF 0x%06h, largest delay %0d", NDM, coef[NCHAN-1],
              data[15:0]);
   endtask
 
   // ==========================================================================
   // SOURCE
   // ==========================================================================
-  task automatic send_spectrum(input longint count);
+  task automatic send_spectrum(input longint count, input int beam);
     logic [63:0] data;
     int power;
     for (int beat = 0; beat < BEATS; beat++) begin
@@ -190,32 +205,37 @@ module tb_occupancy
         if (power > 255) power = 255;
         data[8*i+:8] = 8'(power);
       end
-      u_harness.u_src.send_beat(data, beat == BEATS - 1, beat == 0 ? 48'(count) : 48'h0);
+      u_harness.u_src.send_beat(data, beat == BEATS - 1,
+                                beat == 0 ? {2'(beam), 48'(count)} : 50'h0);
     end
   endtask
 
-  // Spectrum k starts in cycle start_cycle + k PERIOD, never later
+  // Spectrum k of beam b starts in cycle start_cycle + k PERIOD + b BEAM_OFFSET, never later
   task automatic run_source();
     longint due;
     wait (source_run);
     for (int k = 0; !source_stop; k++) begin
-      due = start_cycle + longint'(k) * PERIOD;
-      while (cycle < due) @(negedge u_harness.clk);
-      if (cycle != due) begin
-        if (late_starts == 0)
-          fail($sformatf("spectrum %0d starts in cycle %0d, due %0d", k, cycle, due));
-        late_starts++;
+      for (int beam = 0; beam < int'(BEAMS); beam++) begin
+        due = start_cycle + longint'(k) * PERIOD + longint'(beam) * BEAM_OFFSET;
+        while (cycle < due) @(negedge u_harness.clk);
+        if (cycle != due) begin
+          if (late_starts == 0)
+            fail($sformatf("spectrum %0d of beam %0d starts in cycle %0d, due %0d", k, beam,
+                           cycle, due));
+          late_starts++;
+        end
+        send_spectrum(FIRST_COUNT + k, beam);
+        spectra_sent++;
       end
-      send_spectrum(FIRST_COUNT + k);
-      spectra_sent++;
-      if (spectra_sent % 50 == 0) $display("%0d spectra sent by cycle %0d", spectra_sent, cycle);
+      if ((k + 1) % 50 == 0) $display("%0d spectra of each beam sent by cycle %0d", k + 1, cycle);
     end
     source_done = 1;
   endtask
 
+  // Middle of the gap after spectrum k of the last beam
   task automatic wait_mid_gap(input int k);
     longint due;
-    due = start_cycle + longint'(k) * PERIOD + PERIOD / 2;
+    due = start_cycle + longint'(k) * PERIOD + PERIOD - BEAM_OFFSET / 2;
     if (cycle > due) fail($sformatf("gap after spectrum %0d already passed", k));
     while (cycle < due) @(negedge u_harness.clk);
   endtask
@@ -228,6 +248,8 @@ module tb_occupancy
     longint applied;
     longint value;
     longint count[NCNT];
+    longint beam_count[BEAMS][NBCNT];
+    longint total;  // spectra of every beam in the interval
     int switched;  // spectrum after whose gap the switch was seen
     int first;  // first measured spectrum
     real occupancy;
@@ -252,8 +274,9 @@ module tb_occupancy
 
     // No loss in the lead-in either
     read_counter(CNT_FE_SPECTRA, value);
-    if (value != switched + 1)
-      fail($sformatf("lead-in: FE_SPECTRA %0d, %0d spectra sent", value, switched + 1));
+    if (value != BEAMS * (switched + 1))
+      fail($sformatf("lead-in: FE_SPECTRA %0d, %0d spectra sent", value,
+                     BEAMS * (switched + 1)));
 
     // Interval from the gap after spectrum first - 1 to the gap after the last
     first = switched + 2;
@@ -268,11 +291,14 @@ module tb_occupancy
       if (i == CNT_CYCLES || i == CNT_DD_BUSY) continue;
       read_counter(i, count[i]);
     end
+    for (int beam = 0; beam < int'(BEAMS) && BEAMS > 1; beam++)
+      for (int i = 0; i < int'(NBCNT); i++) read_beam_counter(beam, i, beam_count[beam][i]);
     read_checked(REG_STATUS, status);
+    total = longint'(BEAMS) * spectra;
 
     // Figures
-    $display("interval: spectra %0d to %0d, %0d cycles", first, first + spectra - 1,
-             count[CNT_CYCLES]);
+    $display("interval: spectra %0d to %0d of %0d beams, %0d cycles", first, first + spectra - 1,
+             BEAMS, count[CNT_CYCLES]);
     $display("FE_SPECTRA %0d  FE_SHORT %0d  FE_LONG %0d  FE_LATE %0d  FE_STRAY %0d  FE_RESYNC %0d",
              count[CNT_FE_SPECTRA], count[CNT_FE_SHORT], count[CNT_FE_LONG], count[CNT_FE_LATE],
              count[CNT_FE_STRAY], count[CNT_FE_RESYNC]);
@@ -286,10 +312,15 @@ module tb_occupancy
              count[CNT_CL_RECORDS], count[CNT_PLAN_APPLIED]);
     $display("tready low: %0d cycles in the interval, longest %0d on one beat, %0d late starts",
              tready_low_cycles, tready_low_max, late_starts);
+    for (int beam = 0; beam < int'(BEAMS) && BEAMS > 1; beam++)
+      $display("beam %0d: FE_SPECTRA %0d  SLOT_DROP %0d  GAP_FILL %0d  TIMEOUT_FILL %0d  LATE %0d",
+               beam, beam_count[beam][BCNT_FE_SPECTRA], beam_count[beam][BCNT_FE_SLOT_DROP],
+               beam_count[beam][BCNT_FE_GAP_FILL], beam_count[beam][BCNT_FE_TIMEOUT_FILL],
+               beam_count[beam][BCNT_FE_LATE]);
 
     occupancy = count[CNT_CYCLES] > 0 ? real'(count[CNT_DD_BUSY]) / real'(count[CNT_CYCLES]) : 1.0;
     fills = count[CNT_FE_GAP_FILL] + count[CNT_FE_TIMEOUT_FILL];
-    lost = longint'(spectra) - count[CNT_FE_SPECTRA];
+    lost = total - count[CNT_FE_SPECTRA];
     if (count[CNT_FE_SPECTRA] + fills > count[CNT_NORM_SPECTRA])
       lost += count[CNT_FE_SPECTRA] + fills - count[CNT_NORM_SPECTRA];
     if (lost < 0) lost = -lost;
@@ -303,18 +334,28 @@ module tb_occupancy
     if (!(occupancy <= OCCUPANCY_TARGET))
       fail($sformatf("occupancy %0.4f above %0.2f", occupancy, OCCUPANCY_TARGET));
     if (lost != 0) fail($sformatf("%0d spectra lost", lost));
-    if (count[CNT_FE_SPECTRA] != spectra)
-      fail($sformatf("FE_SPECTRA %0d, %0d spectra sent", count[CNT_FE_SPECTRA], spectra));
+    if (count[CNT_FE_SPECTRA] != total)
+      fail($sformatf("FE_SPECTRA %0d, %0d spectra sent", count[CNT_FE_SPECTRA], total));
     foreach (count[i])
       if (i inside {CNT_FE_SHORT, CNT_FE_LONG, CNT_FE_LATE, CNT_FE_GAP_FILL, CNT_FE_TIMEOUT_FILL,
-                    CNT_FE_RESYNC, CNT_FE_STRAY, CNT_NORM_IDLE_DROP, CNT_PLAN_REFUSED}
+                    CNT_FE_RESYNC, CNT_FE_STRAY, CNT_NORM_IDLE_DROP, CNT_PLAN_REFUSED,
+                    CNT_FE_SLOT_DROP}
           && count[i] != 0)
         fail($sformatf("counter %0d is %0d, expected 0", i, count[i]));
-    if (count[CNT_NORM_SPECTRA] != spectra)
+    for (int beam = 0; beam < int'(BEAMS) && BEAMS > 1; beam++) begin
+      if (beam_count[beam][BCNT_FE_SPECTRA] != spectra)
+        fail($sformatf("beam %0d: FE_SPECTRA %0d, %0d spectra sent", beam,
+                       beam_count[beam][BCNT_FE_SPECTRA], spectra));
+      for (int i = BCNT_FE_SHORT; i <= BCNT_FE_SLOT_DROP; i++)
+        if (beam_count[beam][i] != 0)
+          fail($sformatf("beam %0d: counter %0d is %0d, expected 0", beam, i,
+                         beam_count[beam][i]));
+    end
+    if (count[CNT_NORM_SPECTRA] != total)
       fail($sformatf("NORM_SPECTRA %0d, %0d spectra after the switch", count[CNT_NORM_SPECTRA],
-                     spectra));
-    if (4 * count[CNT_DD_SWEEPS] < count[CNT_NORM_SPECTRA] - 4 ||
-        4 * count[CNT_DD_SWEEPS] > count[CNT_NORM_SPECTRA] + 4)
+                     total));
+    if (4 * count[CNT_DD_SWEEPS] < count[CNT_NORM_SPECTRA] - 4 * BEAMS ||
+        4 * count[CNT_DD_SWEEPS] > count[CNT_NORM_SPECTRA] + 4 * BEAMS)
       fail($sformatf("DD_SWEEPS %0d for %0d spectra", count[CNT_DD_SWEEPS],
                      count[CNT_NORM_SPECTRA]));
     if (tready_low_max > TREADY_LOW_LIMIT)
@@ -335,8 +376,8 @@ module tb_occupancy
     noise_seed = int'($urandom());
     u_harness.u_sink.set_ready(100, int'(seed));
     cycle_limit = (LEAD_IN_LIMIT + longint'(spectra) + 4) * PERIOD + 50_000;
-    $display("occupancy: NCHAN %0d, NDM_MAX %0d, %0d spectra, period %0d, seed %0d", NCHAN,
-             NDM_MAX, spectra, PERIOD, seed);
+    $display("occupancy: NCHAN %0d, NDM_MAX %0d, BEAMS %0d, %0d spectra a beam, period %0d, seed %0d",
+             NCHAN, NDM_MAX, BEAMS, spectra, PERIOD, seed);
 
     u_harness.apply_reset(RESET_CYCLES);
     repeat (4) @(negedge u_harness.clk);
