@@ -1,16 +1,19 @@
 # GATE-LEVEL SIMULATION of the synthesized test build, started from unknown values
 GLS_DIR         = build/gls/$(VARIANT)$(BEAMS_TAG)
-GLS_CASE_stream = latency_decim1
-GLS_CASE_pkt    = pkt_loss_decim1
-GLS_CASE       ?= $(GLS_CASE_$(VARIANT))
+GLS_CASE_stream  = latency_decim1
+GLS_CASE_pkt     = pkt_loss_decim1
+GLS_CASE_stream4 = fb_interleave_fixed
+GLS_CASE        ?= $(GLS_CASE_$(VARIANT)$(BEAMS_TAG))
 GLS_NETLIST     = $(GLS_DIR)/synth/$(TOP).v
 GLS_GATES       = $(GLS_DIR)/$(TOP)_gates.v
-GLS_DEFINE      = +define+IGZ_VARIANT_$(shell echo $(VARIANT) | tr a-z A-Z)
+GLS_DEFINE      = +define+IGZ_VARIANT_$(shell echo $(VARIANT) | tr a-z A-Z) \
+                  $(if $(BEAMS_TAG),+define+IGZ_BEAMS$(BEAMS))
 GLS_FILES       = $(GLS_DEFINE) rtl/igz_pkg.sv dv/gls/$(TOP).sv $(GLS_GATES) -f dv/tb/files.f
 
 .PHONY: gls
 gls:
 	$(if $(wildcard dv/gls/$(TOP).sv),,$(error VARIANT=$(VARIANT) has no gate-level bench))
+	$(if $(GLS_CASE),,$(error VARIANT=$(VARIANT) BEAMS=$(BEAMS) has no gate-level case))
 	rm -rf $(GLS_DIR)
 	mkdir -p $(GLS_DIR)/synth
 	$(call SYNTH_RUN,$(TOP),$(FILES),$(PARAMS_test),$(GLS_NETLIST)) 2>&1 | tee $(GLS_DIR)/synth.log

@@ -3,7 +3,8 @@ module igz_frb_stream
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = TEST_NCHAN,
-    parameter int unsigned NDM_MAX = TEST_NDM
+    parameter int unsigned NDM_MAX = TEST_NDM,
+    parameter int unsigned BEAMS   = 1
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -33,23 +34,26 @@ module igz_frb_stream
     output logic               o_spec_tready,
     input  logic [       63:0] i_spec_tdata,
     input  logic               i_spec_tlast,
-    input  logic [COUNT_W-1:0] i_spec_tuser,
+    input  logic [COUNT_W+((BEAMS>1)?BEAM_W:0)-1:0] i_spec_tuser,
     // CANDIDATES
     output logic               o_cand_tvalid,
     input  logic               i_cand_tready,
     output logic [       63:0] o_cand_tdata,
     output logic               o_cand_tlast,
-    output logic               o_trig
+    output logic [  BEAMS-1:0] o_trig
 );
 
-  // The netlist is synthesized at the test build, and its parameters are fixed.
+  // The netlist is synthesized at the test build of its beam count (test or
+  // test4), and its parameters are fixed.
+  localparam int unsigned NDM_BUILT = (BEAMS > 1) ? TEST4_NDM : TEST_NDM;
+
   initial
-    if (NCHAN != TEST_NCHAN || NDM_MAX != TEST_NDM)
+    if (NCHAN != TEST_NCHAN || NDM_MAX != NDM_BUILT)
       $fatal(
           1,
           "netlist is the %0d/%0d build, bench asks for %0d/%0d",
           TEST_NCHAN,
-          TEST_NDM,
+          NDM_BUILT,
           NCHAN,
           NDM_MAX
       );

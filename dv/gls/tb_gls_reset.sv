@@ -3,12 +3,18 @@ module tb_gls_reset
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN   = TEST_NCHAN,
-    parameter int unsigned NDM_MAX = TEST_NDM
+`ifdef IGZ_BEAMS4
+    parameter int unsigned NDM_MAX = TEST4_NDM,
+    parameter int unsigned BEAMS   = 4
+`else
+    parameter int unsigned NDM_MAX = TEST_NDM,
+    parameter int unsigned BEAMS   = 1
+`endif
 );
 
   localparam int RESET_CYCLES = 10;
   localparam int WATCH_CYCLES = 4000;
-  localparam int CONTROLS = 9;
+  localparam int CONTROLS = 8 + BEAMS;  // o_trig has a bit per beam
   localparam int DATA_BITS = 64 + 32 + 2 + 2 + 1;  // tdata, rdata, bresp, rresp, tlast
 `ifdef IGZ_VARIANT_PKT
   localparam string INPUT_READY = "o_frame_tready";
@@ -18,22 +24,26 @@ module tb_gls_reset
 
   igz_tb_harness #(
       .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX)
+      .NDM_MAX(NDM_MAX),
+      .BEAMS  (BEAMS)
   ) u_harness ();
 
   // CONTROL OUTPUTS
   logic [CONTROLS-1:0] control;
-  string control_name[CONTROLS] = '{
-      INPUT_READY,
-      "o_axil_awready",
-      "o_axil_wready",
-      "o_axil_arready",
-      "o_axil_bvalid",
-      "o_axil_rvalid",
-      "o_cand_tvalid",
-      "o_irq",
-      "o_trig"
-  };
+  string control_name[CONTROLS];
+
+  initial begin
+    control_name[0] = INPUT_READY;
+    control_name[1] = "o_axil_awready";
+    control_name[2] = "o_axil_wready";
+    control_name[3] = "o_axil_arready";
+    control_name[4] = "o_axil_bvalid";
+    control_name[5] = "o_axil_rvalid";
+    control_name[6] = "o_cand_tvalid";
+    control_name[7] = "o_irq";
+    for (int beam = 0; beam < int'(BEAMS); beam++)
+      control_name[8+beam] = (BEAMS > 1) ? $sformatf("o_trig[%0d]", beam) : "o_trig";
+  end
 
   assign control = {
     u_harness.trig,
