@@ -1278,11 +1278,16 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` measures line and branch coverage of ``rtl/igz_*.sv``
-under Verilator over both variants. It builds every unit testbench once and
-the top-level testbench once per variant, with that variant's define, and
-runs every unit, top-level and system row of the test list. A census build
-of each bare top supplies the full list of lines and branches, so a file
-that no test reaches still counts against the figure. The target is 90% of
+under Verilator over both variants at one and at four beams. It builds every
+unit testbench once and the top-level testbench once per variant and beam
+count, with that variant's define (and ``IGZ_BEAMS4`` for the test4 build),
+and runs every unit, top-level and system row of the single-beam list and
+every row of the four-beam list. A census build of each bare top, at test
+and at test4, supplies the full list of lines and branches, so a file or a
+beam branch that no test reaches still counts against the figure. The
+figure is taken over the whole. The report also gives the top-level and
+system runs of each variant and beam count alone, against that build's
+census and without the unit benches. The target is 90% of
 lines and of branches after the exclusions of
 ``dv/coverage/exclusions.txt``, each of which carries its reason. Model
 self-tests and target scripts simulate no RTL and are not run. A failing

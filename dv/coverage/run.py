@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import json
 import os
 import re
 import shlex
@@ -12,6 +13,13 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv/tests"))
+
+from random_four_beam import random_case  # noqa: E402
+
+# Test list of each beam count. Four-beam rows run on the test4 build, which
+# tb_top and the system benches select by a define.
+LISTS = {1: "dv/tests/tests.txt", 4: "dv/tests/tests4.txt"}
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "-Wno-fatal"]
 # Off by default: random contents at time zero send combinational logic down
@@ -42,6 +50,14 @@ def variant_define(variant):
     return f"+define+IGZ_VARIANT_{variant.upper()}"
 
 
+def beams_defines(beams):
+    return [f"+define+IGZ_BEAMS{beams}"] if beams > 1 else []
+
+
+def part_name(variant, beams):
+    return variant + (f" x{beams}" if beams > 1 else "")
+
+
 class Build:
     def __init__(self, name, top, file_lists, params=(), random_start=False, defines=()):
         self.name = name
@@ -66,16 +82,31 @@ class Run:
         self.seconds = 0.0
         self.dat = None
         self.variant = "stream"
+        self.beams = 1
+        self.part = None  # (variant, beams) of a top-level or system run
+
+
+def read_list(path):
+    listed = read_table(path, 4) if path.exists() else []
+    return [row + [""] * (4 - len(row)) for row in listed]
 
 
 # Rows are name, kind, variant ("-" where no top is simulated) and target.
-def collect(args, variants):
+# Unit benches come from the single-beam list and the unit folders, top-level
+# and system rows from the list of each beam count.
+def collect(args, variants, beam_counts):
     builds = {}
     runs = []
-    listed = read_table(Path(args.list), 4) if Path(args.list).exists() else []
-    listed = [row + [""] * (4 - len(row)) for row in listed]
-    unknown = [f"{row[0]} names the unknown variant '{row[2]}'" for row in listed
+    lists = {beams: read_list(Path(args.list if beams == 1 else args.list4))
+             for beams in beam_counts}
+    listed = lists.get(1, [])
+    unknown = [f"{row[0]} names the unknown variant '{row[2]}'"
+               for rows in lists.values() for row in rows
                if row[2] != "-" and row[2] not in ("stream", "pkt")]
+    for beams in beam_counts:
+        path = Path(args.list if beams == 1 else args.list4)
+        if not path.exists():
+            unknown.append(f"test list {path} is missing")
 
     # Unit benches: every folder, named as in the list where listed
     unit_names = {}
@@ -90,34 +121,45 @@ def collect(args, variants):
         builds[name] = build
         runs.append(Run(name, build))
 
-    # Top-level cases share one binary per variant
-    for variant in variants:
-        variant_list = ROOT / f"rtl/igz_frb_{variant}.f"
-        top_rows = [row for row in listed if row[1] == "top" and row[2] == variant]
-        if top_rows:
-            top = Build(f"tb_top_{variant}", "tb_top", [variant_list, ROOT / "dv/tb/files.f"],
-                        random_start=args.random_start, defines=[variant_define(variant)])
-            builds[top.name] = top
-            for row in top_rows:
-                words = row[3].split()
-                plusargs = [word for word in words if word.startswith("+")]
-                cases = [word for word in words if not word.startswith("+")]
-                run = Run(row[0], top, plusargs, cases[0] if cases else None)
-                run.variant = variant
-                runs.append(run)
+    # Top-level cases share one binary per variant and beam count
+    for beams in beam_counts:
+        rows = lists[beams]
+        tag = str(beams) if beams > 1 else ""
+        for variant in variants:
+            variant_list = ROOT / f"rtl/igz_frb_{variant}.f"
+            defines = [variant_define(variant)] + beams_defines(beams)
+            top_rows = [row for row in rows if row[1] == "top" and row[2] == variant]
+            if top_rows:
+                top = Build(f"tb_top_{variant}{tag}", "tb_top",
+                            [variant_list, ROOT / "dv/tb/files.f"],
+                            random_start=args.random_start, defines=defines)
+                builds[top.name] = top
+                for row in top_rows:
+                    words = row[3].split()
+                    plusargs = [word for word in words if word.startswith("+")]
+                    cases = [word for word in words if not word.startswith("+")]
+                    run = Run(row[0], top, plusargs, cases[0] if cases else None)
+                    run.variant = variant
+                    run.beams = beams
+                    run.part = (variant, beams)
+                    runs.append(run)
 
-        # Full-design benches with a top of their own
-        for row in listed:
-            if row[1] == "system" and row[2] == variant:
-                folder, _, top_name = row[3].partition(":")
-                build = Build(row[0], top_name or "(none)",
-                              [variant_list, ROOT / folder / "files.f"],
-                              defines=[variant_define(variant)])
-                builds[row[0]] = build
-                runs.append(Run(row[0], build))
+            # Full-design benches with a top of their own
+            for row in rows:
+                if row[1] == "system" and row[2] == variant:
+                    folder, _, top_name = row[3].partition(":")
+                    build = Build(row[0], top_name or "(none)",
+                                  [variant_list, ROOT / folder / "files.f"], defines=defines)
+                    builds[row[0]] = build
+                    run = Run(row[0], build)
+                    run.variant = variant
+                    run.beams = beams
+                    run.part = (variant, beams)
+                    runs.append(run)
 
-    others = [row[0] for row in listed if row[1] in ("pytest", "script")]
-    unknown += [f"{row[0]} has the unknown kind '{row[1]}'" for row in listed
+    every_row = [row for rows in lists.values() for row in rows]
+    others = [row[0] for row in every_row if row[1] in ("pytest", "script")]
+    unknown += [f"{row[0]} has the unknown kind '{row[1]}'" for row in every_row
                 if row[1] not in ("unit", "top", "system", "pytest", "script")]
     unique = {}
     for run in runs:
@@ -207,15 +249,26 @@ def run_one(run, out_dir, seed, timeout):
     if run.case is not None:
         bundle = run_dir / "bundle"
         gen_log = out_dir / "logs" / f"{run.name}.gen.log"
-        if run.case.startswith("random:"):
-            source = ["--random", run.case.split(":", 1)[1]]
+        # A four-beam draw the model refuses is drawn again, as make test does
+        if run.case.startswith("random:") and run.beams > 1:
+            attempts = [run_dir / f"random_{attempt}.json" for attempt in range(6)]
+        elif run.case.startswith("random:"):
+            attempts = [["--random", run.case.split(":", 1)[1]]]
         else:
-            source = ["--case", ROOT / run.case]
-        gen = [sys.executable, "-m", "igz_model", "gen"] + source + ["--seed", str(seed),
-                                                                    "--out", bundle]
-        if run.variant != "stream":
-            gen += ["--variant", run.variant]
-        code, took = call(gen, gen_log, timeout)
+            attempts = [["--case", ROOT / run.case]]
+        for attempt, source in enumerate(attempts):
+            if isinstance(source, Path):
+                draw = random_case(int(run.case.split(":", 1)[1]), run.variant, attempt)
+                source.write_text(json.dumps(draw, indent=1) + "\n")
+                source = ["--case", source]
+            gen = [sys.executable, "-m", "igz_model", "gen"] + source + ["--seed", str(seed),
+                                                                        "--out", bundle]
+            if run.variant != "stream":
+                gen += ["--variant", run.variant]
+            code, more = call(gen, gen_log, timeout)
+            took += more
+            if code == 0:
+                break
         if code != 0:
             log.write_text(gen_log.read_text(errors="replace") + "\ncase generation failed\n")
             run.error = "case generation failed: " + first_error(gen_log)
@@ -415,12 +468,16 @@ def report(per_file, out_dir):
 # ==========================================================================
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.txt"))
+    parser.add_argument("--list", default=str(ROOT / LISTS[1]))
+    parser.add_argument("--list4", default=str(ROOT / LISTS[4]))
+    parser.add_argument("--beams", default="1",
+                        help="beam counts whose lists are run, separated by commas")
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
     parser.add_argument("--variant", default="stream,pkt",
                         help="variants whose tests are counted, separated by commas")
     parser.add_argument("--params", default="", help="parameters of the census build")
+    parser.add_argument("--params4", default="", help="parameters of the four-beam census build")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default=str(ROOT / "build/coverage"))
@@ -443,16 +500,30 @@ def main():
             return 1
 
     variants = args.variant.split(",")
-    builds, runs, others, unknown = collect(args, variants)
+    try:
+        beam_counts = [int(word) for word in args.beams.split(",")]
+    except ValueError:
+        beam_counts = []
+    if not beam_counts or any(beams not in LISTS for beams in beam_counts):
+        print(f"unknown beam count in '{args.beams}', want {' or '.join(map(str, LISTS))}")
+        print("0 passed, 1 failed")
+        return 1
+    builds, runs, others, unknown = collect(args, variants, beam_counts)
     problems += unknown
     known = {row[0]: " ".join(row[1:]) for row in read_table(Path(args.known))} \
         if Path(args.known).exists() else {}
 
     # Every line of each variant's RTL, counted or not, comes from a build of
     # the bare top whose counts are thrown away.
-    censuses = [Build(f"census_{variant}", f"igz_frb_{variant}",
-                      [ROOT / f"rtl/igz_frb_{variant}.f"], params=args.params.split())
-                for variant in variants]
+    censuses = []
+    for beams in beam_counts:
+        params = args.params if beams == 1 else args.params4
+        for variant in variants:
+            census = Build(f"census_{variant}" + (str(beams) if beams > 1 else ""),
+                           f"igz_frb_{variant}", [ROOT / f"rtl/igz_frb_{variant}.f"],
+                           params=params.split())
+            census.part = (variant, beams)
+            censuses.append(census)
     everything = list(builds.values()) + censuses
 
     # BUILDS
@@ -476,6 +547,7 @@ def main():
                   f"{out_dir / 'logs' / (run.name + '.log')}", flush=True)
 
     census_points = {}
+    part_census = {}
     points = {}
     for census in censuses:
         if census.ok:
@@ -486,7 +558,8 @@ def main():
                  out_dir / "logs" / f"{census.name}.log", args.timeout, cwd=census_dat.parent)
             if census_dat.exists():
                 try:
-                    for key, (count, lines) in parse_dat(census_dat).items():
+                    part_census[census.part] = parse_dat(census_dat)
+                    for key, (count, lines) in part_census[census.part].items():
                         old_count, old_lines = census_points.get(key, (0, set()))
                         census_points[key] = (old_count + count, old_lines | lines)
                 except ValueError as error:
@@ -530,6 +603,43 @@ def main():
     problems += stale
     per_file = figures(points, census_points, files, excluded)
     table, line_pct, branch_pct = report(per_file, out_dir)
+
+    # Each variant and beam count on its own, over the files of its build
+    part_rows = []
+    for census in censuses:
+        part = census.part
+        part_dats = [str(run.dat) for run in runs if run.part == part and run.dat]
+        label = part_name(*part)
+        if part not in part_census or not part_dats:
+            problems.append(f"part {label}: no census or no coverage data")
+            continue
+        part_dat = out_dir / f"merged_{census.name.replace('census_', '')}.dat"
+        part_dat.unlink(missing_ok=True)
+        code, _ = call(["verilator_coverage", "--write", part_dat] + part_dats,
+                       out_dir / "logs" / f"merge_{census.name}.log", args.timeout)
+        try:
+            part_points = parse_dat(part_dat) if code == 0 and part_dat.exists() else None
+        except ValueError as error:
+            problems.append(str(error))
+            part_points = None
+        if part_points is None:
+            problems.append(f"part {label}: verilator_coverage could not merge its data")
+            continue
+        part_files = sorted({source for (source, *_rest) in part_census[part]} & set(files))
+        part_figures = figures(part_points, part_census[part], part_files,
+                               {name: excluded[name] for name in part_files})
+        lhit = lall = bhit = ball = 0
+        for entry in part_figures.values():
+            lhit += sum(1 for count in entry["lines"].values() if count)
+            lall += len(entry["lines"])
+            bhit += sum(1 for count in entry["branches"].values() if count)
+            ball += len(entry["branches"])
+        part_rows.append(f"{'top-level ' + label:28s} {lhit:6d}/{lall:<6d} "
+                         f"{percent(lhit, lall):6.1f}%  {bhit:6d}/{ball:<6d} "
+                         f"{percent(bhit, ball):6.1f}%")
+    if part_rows:
+        table += ["", "top-level and system runs of each build alone, unit benches left out:"]
+        table += part_rows
     print()
     print("\n".join(table))
     (out_dir / "report.txt").write_text("\n".join(table) + "\n")
