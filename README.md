@@ -107,7 +107,7 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
 | `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 26 and 30 minutes for the two variants run side by side with `JOBS=4`) |
-| `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case |
+| `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
 known issues in `dv/tests/known_issues.txt`. A listed known issue still runs,
@@ -136,6 +136,7 @@ in 43 minutes on 8 cores. The tools behind these targets, their versions and com
 | hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 13,337, packet 13,282; without them, on the RTL before the last unit splits: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.06 ns to spare, 222,700 cells, 55,241 flops, 48 macros; packet 0.10 ns to spare, 222,762 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
+| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
