@@ -320,7 +320,9 @@ When the write phase of a sweep ends, ``o_slot_free[b]`` pulses for one
 cycle for the beam ``b`` swept. This is the credit that ``igz_norm``
 counts, so a beam's samples reach staging only when the beam has a free
 slot and ``o_samp_ready`` stays high in operation. If a beam's slots were
-all staged, ready would fall only for that beam's samples.
+all staged, ready would fall only for that beam's samples. A registered
+full flag per beam keeps the path from the sample's ``beam`` to ready to
+one multiplexer.
 
 Epoch. A batch takes its ``epoch`` from each lane in turn, so the last
 lane's is kept. A beam caught in mid-batch by a plan switch has the old
@@ -381,9 +383,15 @@ is staged, that a beam waits at most three sweeps, and that
 then. Its sequence is: interleaved beams with random gaps, a plan switch
 with batches of both epochs staged in every beam and beams caught in
 mid-batch, all sixteen slots staged and then swept back to back, beams
-that stop and restart, a reset in a sweep, and ``NDM`` of 16 and 32 with a
+that stop and restart, one beam offered past its credit (its samples are
+refused, with the stall event, until a sweep frees one of its slots), a
+reset in a sweep, and ``NDM`` of 16 and 32 with a
 largest delay of exactly 504 over more than 128 batches per beam, with a
-pulse in beam 1 whose track crosses word 0 of its region.
+pulse in beam 1 whose track crosses word 0 of its region. A fourth
+instance at the full four-beam build (256 channels, ``NDM = 256`` per
+beam) is fed one spectrum per beam every 6,144 cycles, the beams in turn,
+with delays of at most 12 samples. It measures the sweep length and the
+occupancy over 16 sweeps, and its output is checked the same way.
 
 .. list-table::
    :header-rows: 1
@@ -426,19 +434,27 @@ pulse in beam 1 whose track crosses word 0 of its region.
    * - full build occupancy
      - 66.94% (target at most 70%)
    * - test4 samples checked bit-exactly
-     - 24,336 (22,128 more reach back before reset and are undefined)
+     - 24,432 (23,000 more reach back before reset and are undefined)
    * - test4 sweeps, each with one slot freed
-     - 169, 172, 169 and 169 for beams 0 to 3
+     - 173, 177, 172 and 173 for beams 0 to 3
    * - test4 choices checked against the model
-     - 680, with 301 pairs of an old-epoch batch swept while a newer one waited
+     - 696, with 305 pairs of an old-epoch batch swept while a newer one waited
+   * - test4 offers refused past the credit
+     - 2,609, each with its stall event
    * - test4 longest wait of a staged beam
      - 3 sweeps
    * - test4 batches caught in mid-batch by a switch
-     - 2
+     - 4
    * - test4 back-to-back gaps checked
      - 6
    * - test4 whole sweeps checked at the deepest delay
-     - 80
+     - 82
+   * - full four-beam build samples checked bit-exactly
+     - 25,796
+   * - full four-beam build busy cycles per batch
+     - 4,164 (budget 4,192)
+   * - full four-beam build occupancy
+     - 67.77% (target at most 70%)
 
 The pointer rule is proved by SymbiYosys on ``igz_dbuf`` at the test build
 (``dv/formal/dbuf``, job ``dbuf``) and at the test4 build (job ``dbuf4``).
@@ -451,5 +467,6 @@ lies in the swept beam's region, at most ``WORDS / BEAMS - 2`` words behind
 the last word written there, and every write goes to the swept beam's
 region at its write pointer. Both are also asserted in simulation. The
 proofs use PDR and are unbounded, so they cover the word wrap. Removing
-the single-RAM rule for aligned windows, or addressing a read with another
-beam's region, gives a counterexample in the four-beam job.
+the single-RAM rule for aligned windows gives a counterexample in both
+jobs, and addressing a read with another beam's region one in the
+four-beam job.

@@ -505,11 +505,13 @@ kurtosis block starts again at its first sample of the new epoch. Every
 sweep runs upward. Where the specification leaves the result to cycle
 timing, the model takes these readings, and a case keeps away from the rest:
 
-* No input slot is ever full. The generator estimates slot use per beam with
-  sweeps half again as long as nominal and fails a case in which a checked
+* No input slot is ever full. The generator estimates slot use per beam,
+  with every complete batch waiting three other sweeps before its own and
+  norm taking one spectrum at a time, and fails a case in which a checked
   beam could find its two stream slots full, or more than 12 of its 16
   packet slots in use. A beam that is meant to overflow is listed in
-  ``unchecked_beams``.
+  ``unchecked_beams``. A payload dropped because its beam's slots are full
+  counts under ``PKT_FULL`` and ``FE_SLOT_DROP``.
 * With the sink stalled, each beam's FIFO holds 32 records and the shared
   output stage holds the first record that leaves in the stall.
 * A read of ``DEAD`` or ``SKFLAG`` with model data gives the beam of the
@@ -529,7 +531,9 @@ The DUT, its clock and reset, the bus models and the port assertions are
 placed in ``igz_tb_harness``, which is instantiated as ``u_harness`` by both
 ``tb_top`` and the occupancy bench (``dv/tests/targets``). The scoreboard is
 kept in ``tb_top`` because the occupancy bench has no model to compare with.
-The DUT is therefore reached as ``tb_top.u_harness.u_dut``. The directed
+The DUT is therefore reached as ``tb_top.u_harness.g_one_beam.u_dut``, or
+``g_beams.u_dut`` in the four-beam bench. The single-beam instance passes no
+``BEAMS``, so the gate-level wrappers can stand in for the top. The directed
 register tests are in ``dv/tests/regs`` and are included into the
 testbench.
 
@@ -586,6 +590,7 @@ of that variant.
    make test VARIANT=stream,pkt       # both, as in CI, each row once
    make test TEST=top_pkt_restart     # one test, in the variant of its row
    make test SEED=3                   # another run seed (see *Seeds*)
+   make test VARIANT=stream,pkt BEAMS=4   # the four-beam list on test4
 
 A missing top file list fails every top-level and system row of its
 variant. A test that fails stays in the list and is entered in
@@ -645,6 +650,46 @@ bundle exactly. A record or trigger before the first spectrum of the replay
 is a leak. A reset that a packet case places inside its input
 (``packet.reset``) is part of the model run instead (see *Bundle of the
 packet variant*).
+
+Four-beam bench
+~~~~~~~~~~~~~~~
+
+With ``BEAMS=4`` the runner takes ``dv/tests/tests4.txt`` instead of
+``dv/tests/tests.txt`` and passes ``+define+IGZ_BEAMS4``, which gives
+``tb_top`` the test4 build (32 channels, 128 DMs, four beams). The bench
+refuses a bundle whose ``beams``, ``nchan`` or ``ndm_max`` differ from its
+own. The stream source drives the beam in ``tuser`` bits 49:48, and the
+packet bundles carry it in payload byte 5. The checks differ from the single
+beam as follows:
+
+* records are split by beat 0 bits 62:61 and compared per beam, in order
+  within a beam and in any order across beams, and a record with bit 63 set
+  or a beam of 4 or more fails;
+* the spectrum counter order and the restart rule apply per beam;
+* ``o_trig`` is checked bit by bit, each bit against the trigger lines of its
+  beam, for count, pulse width and bound;
+* the counters of ``beam_counters.txt`` are read at
+  ``0x200 + 0x80 b + 4 i``, and in a sink-stall case the records dropped in a
+  beam are added to that beam's ``CL_FIFO_DROP`` and taken from its
+  ``CL_RECORDS``;
+* records and triggers of the beams in ``unchecked_beams`` are counted but
+  not compared;
+* ``o_spec_tready`` must be high except in reset and the cycle after it, as
+  ``o_frame_tready`` is;
+* after a reset in mid-case the bench also expects ``BUILD`` [13:12] = 3,
+  ``IRQ_BEAM`` and ``BEAM_SEL`` at zero and every counter of every beam at
+  zero, except beam 0's ``FE_SHORT`` after the short spectrum of the stream
+  variant.
+
+``make test BEAMS=4 TEST=top_random SEED=n`` draws a four-beam case from seed
+``n`` with ``dv/tests/random_four_beam.py``: the plan, ``DECIM`` from 1 to 8,
+a fixed or random order and phase, sometimes an idle beam, one to three
+pulses per beam, in some draws a plan switch to another ``DECIM`` with
+pulses after its blanking, and in most draws a fault in one beam (a jump, an outage, a
+restart, a storm, a stepping source, and for packets reordering or a beam id
+out of range). A beam with a stepping source is left unchecked. When the
+model refuses a draw that would bring a checked beam near a slot drop, the
+next attempt of the same seed is drawn, and the log names the attempt used.
 
 Register tests
 ~~~~~~~~~~~~~~
@@ -1133,6 +1178,72 @@ The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``), which *Front end and normalization* describes in its
 section *Verification*.
 
+Four-beam top-level tests
+-------------------------
+
+Every case of ``dv/tests/tests4.txt`` runs at the test4 build (32 channels,
+128 trials, 32 per beam) with a pulse of its own in every active beam. Row
+``fb_<case>`` replays case ``fb_<case>`` on the stream top and
+``fb_pkt_<case>`` on the packet top, except the packet-only cases, whose
+names already start with ``fb_pkt_``. A beam named as faulty is left out of
+the comparison only where the case lists it in ``unchecked_beams``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - ``interleave_fixed``, ``order_random``, ``phase_random``
+     - beams in fixed order and phase, in a random order in every round, and
+       at random fixed phases, records and triggers bit-exact in every beam
+   * - ``jump_decim1``, ``jump_decim8``
+     - a jump of ``GAP_FILL_MAX`` in beam 1 at DECIM 1 and 8, no fill or
+       drop in the clean beams (FB-1)
+   * - ``outage``, ``resync``, ``storm``
+     - an outage of 20 spectra in beam 2, a restart from 0 in beam 3, a
+       storm in beam 2, the other beams bit-exact, the faulty beam in
+       ``STATUS`` and ``IRQ_BEAM``
+   * - ``step3``, ``jumps8``
+     - a source stepping by 3 in beam 1 and four jumps of 8 in beam 2, the
+       faulty beam unchecked, the others bit-exact within ``W + 8`` (FB-3)
+   * - ``stop_restart``
+     - beams 1 to 3 stop and restart while beam 0's pulses give equal S/N at
+       neighbouring trials (``max_delay`` 12), records bit-exact (FB-4)
+   * - ``plan_switch``
+     - DECIM 1 to 2 with beams at three batch phases and beam 3 idle
+   * - ``sink_stall_flood``
+     - the sink stalled past overflow while beam 0 floods just under its
+       storm limit, each beam's records kept or dropped as the model gives
+       (FB-5)
+   * - ``pkt_held_decim1``, ``pkt_held_decim8``
+     - a pulse in beam 0 behind a held packet with all four beams in phase,
+       so four sweeps queue, trigger within ``W + 8`` (FB-6)
+   * - ``rate_decim1``, ``rate_decim6``, ``rate_decim8``
+     - the fastest input rate of four beams at each DECIM, no spectrum lost
+       (FB-2)
+   * - ``pkt_reorder_beyond``, ``pkt_beam_id``
+     - displacements of 8 and 12 in beam 1, and payload beam ids 4, 7 and 255
+       counted in ``PKT_BEAM``
+   * - ``dead_beam``
+     - a channel dead in beam 1 only, ``DEAD`` read through ``BEAM_SEL``
+   * - ``rfi_one_beam``
+     - CW flagged by SK in beam 1 and impulses blanked in beam 2 with
+       zero-DM subtraction on, ``SKFLAG`` of beams 1 and 0 through
+       ``BEAM_SEL``
+   * - ``plan_refused``
+     - ``NDM`` above 32 and a largest delay above 504 refused with their
+       causes, the old plan running on
+   * - ``bad_spectra``, ``count_wrap``, ``gapped_bursty``
+     - short, long, duplicate and swapped spectra in two beams, numberings
+       far apart with a 48-bit wrap in beam 2, gapped beats with a long gap
+       and a burst
+
+The rows ``fb_interleave_backpressure`` and ``fb_storm_backpressure`` add
+sink and AXI4-Lite backpressure, ``fb_reset_mid_case`` and
+``fb_reset_one_cycle`` a reset in mid-traffic followed by an access in the
+first cycle after it, and ``fb_random_s1`` to ``fb_random_s4`` the
+four-beam draws of seeds 1 to 4.
+
 Model self-tests
 ----------------
 
@@ -1240,6 +1351,11 @@ unit and follow one tracked entry where order matters.
        consecutive cycles or in the first cycle after reset, and a pending
        firing waits at most one cycle
      - PDR
+   * - ``clus_trig4``
+     - as ``clus_trig`` at four beams, the firings of a cycle counting for the
+       beam being swept
+     - the properties of ``clus_trig`` for each bit of ``o_trig``
+     - k-induction, depth 4
    * - ``prx_win_w2``, ``prx_win_w4``
      - ``igz_prx_win`` with windows of 2 and 4, twice as many slots, 6- and
        7-bit sequence numbers

@@ -63,6 +63,13 @@ module igz_norm_decim
     logic [PARAM_W-1:0] spectra_m1;
   } nplan_t;
 
+  // Index of the per-beam state, a constant zero with one beam
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beam_idx_t beam_index(beam_t beam);
+    beam_index = (BEAMS > 1) ? beam[BEAM_IDX_W-1:0] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // floor(log2(warm + 1))
   function automatic logic [SHIFT_W-1:0] log_of(logic [WARM_W-1:0] warm);
     logic [WARM_W:0] plus_one;
@@ -165,19 +172,20 @@ module igz_norm_decim
   logic rflag_b;
   logic regroup_b;
 
-  assign cur = (BEAMS > 1) ? beam_idx_t'(in_spec_r.beam) : '0;
-  assign phase_b = phase_r[cur];
-  assign grp_fill_b = grp_fill_r[cur];
-  assign grp_restart_b = grp_restart_r[cur];
-  assign grp_count_b = grp_count_r[cur];
-  assign t_b = t_r[cur];
-  assign t_plus_b = t_plus_r[cur];
-  assign warm_b = warm_r[cur];
-  assign warm_log_b = warm_log_r[cur];
-  assign warm_zero_b = warm_zero_r[cur];
-  assign warm_two_b = warm_two_r[cur];
-  assign rflag_b = rflag_r[cur];
-  assign regroup_b = regroup_r[cur];
+  // Reads index through the function so that one beam reads a constant entry
+  assign cur = beam_index(in_spec_r.beam);
+  assign phase_b = phase_r[beam_index(in_spec_r.beam)];
+  assign grp_fill_b = grp_fill_r[beam_index(in_spec_r.beam)];
+  assign grp_restart_b = grp_restart_r[beam_index(in_spec_r.beam)];
+  assign grp_count_b = grp_count_r[beam_index(in_spec_r.beam)];
+  assign t_b = t_r[beam_index(in_spec_r.beam)];
+  assign t_plus_b = t_plus_r[beam_index(in_spec_r.beam)];
+  assign warm_b = warm_r[beam_index(in_spec_r.beam)];
+  assign warm_log_b = warm_log_r[beam_index(in_spec_r.beam)];
+  assign warm_zero_b = warm_zero_r[beam_index(in_spec_r.beam)];
+  assign warm_two_b = warm_two_r[beam_index(in_spec_r.beam)];
+  assign rflag_b = rflag_r[beam_index(in_spec_r.beam)];
+  assign regroup_b = regroup_r[beam_index(in_spec_r.beam)];
 
   // Decisions at the first channel of an input spectrum
   logic in_fire;
@@ -243,9 +251,11 @@ module igz_norm_decim
 
   // A plan switch reaches every beam at once. A beam that has already sent
   // samples of its current batch finishes that batch under the new epoch with
-  // restart set, so the batch (epoch of lane 3, restart of any lane) is
-  // blanked. If DECIM changes, the next spectrum of each other beam drops its
-  // partial sum and restarts the statistics, as the taking beam does at once.
+  // restart set. Samples already sent keep their old epoch and are not marked
+  // again, so the batch is swept with the epoch of lane 3 and blanked through
+  // the restart of its later lanes. If DECIM changes, the next spectrum of
+  // each other beam drops its partial sum and restarts the statistics, as the
+  // taking beam does at once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
@@ -639,10 +649,12 @@ module igz_norm_decim
 
     logic open_nxt[BEAMS];
     logic [CREDIT_W-1:0] credit_nxt[BEAMS];
+    logic [BEAMS-1:0] first_taken;  // first transfer of a beam's spectrum taken now
 
     always_comb begin
       for (int unsigned b = 0; b < BEAMS; b++) begin
-        open_nxt[b]   = open_r[b];
+        first_taken[b] = i_accept && i_spec.first && (i_spec.beam == BEAM_W'(b));
+        open_nxt[b] = open_r[b];
         credit_nxt[b] = credit_r[b] + CREDIT_W'(i_slot_free[b]);
         if (beam_idx_t'(b) == cur) begin
           if (credit_take) begin
@@ -666,7 +678,14 @@ module igz_norm_decim
         for (int unsigned b = 0; b < BEAMS; b++) begin
           open_r[b]   <= open_nxt[b];
           credit_r[b] <= credit_nxt[b];
-          ready_r[b]  <= open_nxt[b] || (credit_nxt[b] != '0);
+          // A spectrum takes its credit a stage after its first transfer, and
+          // the front end may choose the beam again in the cycle between. For
+          // that cycle the beam is ready only if a credit is left either way.
+          if (first_taken[b]) begin
+            ready_r[b] <= (credit_nxt[b] >= CREDIT_W'(2));
+          end else begin
+            ready_r[b] <= open_nxt[b] || (credit_nxt[b] != '0);
+          end
         end
       end
     end
@@ -675,11 +694,14 @@ module igz_norm_decim
 
 `ifndef SYNTHESIS
     logic live_r;
+    logic [BEAMS-1:0] first_taken_r;
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         live_r <= 1'b0;
+        first_taken_r <= '0;
       end else begin
         live_r <= 1'b1;
+        first_taken_r <= first_taken;
       end
     end
 
@@ -699,7 +721,10 @@ module igz_norm_decim
           credit_r[b] <= CREDIT_W'(STAGE_SLOTS));
       a_ready_registered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          live_r |-> (ready_r[b] == (open_r[b] || (credit_r[b] != '0))));
+          live_r && !first_taken_r[b] |-> (ready_r[b] == (open_r[b] || (credit_r[b] != '0))));
+      a_ready_after_first :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          first_taken_r[b] |-> (ready_r[b] == (credit_r[b] >= CREDIT_W'(2))));
       a_start_with_room :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_accept && i_spec.first && (i_spec.beam == BEAM_W'(b)) |-> ready_r[b])

@@ -124,42 +124,49 @@ module igz_prx_beams
   logic pick_valid;
   beam_t pick;
   logic active_r;
-  beam_t owner_r;
-  beam_t last_r;  // beam granted last
+  beam_t owner_r;  // beam granted last, which owns the output while active_r
   logic out_last;
+  logic grant_lost;
 
   assign request = can_start & i_beam_ready;
 
+  // Round robin from the beam after the last grant
   always_comb begin
-    int unsigned idx;
+    logic [2**BEAM_W-1:0] request_any;
+    int unsigned sum;
+    beam_t idx;
+    request_any = (2 ** BEAM_W)'(request);
     pick_valid = 1'b0;
     pick = '0;
     for (int unsigned k = BEAMS; k > 0; k--) begin
-      idx = 32'(last_r) + k;
-      if (idx >= BEAMS) idx = idx - BEAMS;
-      if (request[idx]) begin
+      sum = 32'(owner_r) + k;
+      idx = (sum >= BEAMS) ? beam_t'(sum - BEAMS) : beam_t'(sum);
+      if (request_any[idx]) begin
         pick_valid = 1'b1;
-        pick = beam_t'(idx);
+        pick = idx;
       end
     end
   end
 
   assign out_last = o_spec_valid && i_spec_ready && o_spec.last;
 
+  // A grant is always taken, as the ready spectrum stays ready until it
+  // starts. Were one not taken, the output is freed again rather than held
+  // by an owner with nothing to send.
+  assign grant_lost = (grant_r != '0) && ((grant_r & started) == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      owner_r <= '0;
-      last_r <= beam_t'(BEAMS - 1);
+      owner_r <= beam_t'(BEAMS - 1);
       grant_r <= '0;
     end else begin
       grant_r <= '0;
       if (!active_r && pick_valid) begin
         active_r <= 1'b1;
         owner_r <= pick;
-        last_r <= pick;
         grant_r <= BEAMS'(1) << pick;
-      end else if (out_last) begin
+      end else if (out_last || grant_lost) begin
         active_r <= 1'b0;
       end
     end
@@ -187,6 +194,14 @@ module igz_prx_beams
         g_beam[b].u_win.u_release.out_valid_r;
   end
 
+  logic [BEAMS-1:0] deciding_st1;  // a decision under way in each beam
+  logic [BEAMS-1:0] deciding_st2;
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_deciding
+    assign deciding_st1[b] = g_beam[b].u_win.u_seq.st1_valid_r;
+    assign deciding_st2[b] = g_beam[b].u_win.u_seq.st2_valid_r;
+  end
+
   always_comb begin
     others_idle = 1'b1;
     for (int unsigned b = 0; b < BEAMS; b++) begin
@@ -209,22 +224,59 @@ module igz_prx_beams
 
   // One-expression forms, also taken by the formal proof
   a_grant_one_fv :
-  assert property (@(posedge i_clk) !i_rst_n || $onehot0(grant_r));
+  assert property (@(posedge i_clk) !i_rst_n || ((grant_r & (grant_r - 1'b1)) == '0));
   a_grant_owner_fv :
   assert property (@(posedge i_clk) !i_rst_n || (grant_r == '0) ||
       (active_r && (grant_r == BEAMS'(1) << owner_r)));
-  a_grant_starts_fv :
-  assert property (@(posedge i_clk) !i_rst_n || (started == grant_r));
+  a_start_granted_fv :
+  assert property (@(posedge i_clk) !i_rst_n || ((started & ~grant_r) == '0));
   a_owner_alone_fv :
   assert property (@(posedge i_clk) !i_rst_n || others_idle);
   a_owner_busy_fv :
   assert property (@(posedge i_clk) !i_rst_n || !active_r || (grant_r != '0) || busy[owner_r]);
+  a_one_decision_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (((deciding_st1 & (deciding_st1 - 1'b1)) == '0) &&
+      ((deciding_st2 & (deciding_st2 - 1'b1)) == '0)));
+  a_one_full_fv :
+  assert property (@(posedge i_clk) !i_rst_n || ((full & (full - 1'b1)) == '0));
   a_owner_range_fv :
-  assert property (@(posedge i_clk) !i_rst_n || (32'(owner_r) < BEAMS) && (32'(last_r) < BEAMS));
+  assert property (@(posedge i_clk) !i_rst_n || (32'(owner_r) < BEAMS));
   a_spec_beam_fv :
   assert property (@(posedge i_clk) !i_rst_n || !o_spec_valid || (32'(o_spec.beam) < BEAMS));
 
 `ifndef FORMAL
+  // The proof starts from fill counts that have wrapped, which the hold
+  // timeout rules out, so this one is checked in simulation only
+  a_grant_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started == grant_r);
+
+  // A request of a beam that is not sending stays until its grant, and at
+  // most BEAMS - 1 other grants come first
+  logic [BEAMS-1:0][BEAM_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BEAMS; b++) begin
+        if (grant_r[b] || !request[b]) begin
+          passed_r[b] <= '0;
+        end else if (grant_r != '0) begin
+          passed_r[b] <= passed_r[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_fair
+    a_request_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request[b] && !(active_r && (owner_r == beam_t'(b))) &&
+        !(!active_r && pick_valid && (pick == beam_t'(b))) |=> request[b]);
+    a_round_robin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_r[b]) < BEAMS);
+  end
+
   // Norm keeps a credit until it takes a first channel of the beam
   a_start_with_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -297,8 +297,11 @@ module tb_top
         $fatal(1, "regs.txt: ordinals go backward at line %0d", i + 1);
 
     // Records may go backward only where the source numbering does
-    restarts = meta.restart ? 4'hF : numbering_restarts();
-    if (BEAMS == 1) restarts = {4{restarts[0]}};
+    // A four-beam bundle's restart mark is for the whole input, so the beams
+    // are judged from their own numbering where the input shows a restart.
+    restarts = numbering_restarts();
+    if (BEAMS == 1) restarts = {4{meta.restart | restarts[0]}};
+    else if (meta.restart && restarts == 0) restarts = 4'hF;
     meta.restart = (restarts != 0);
     if (BEAMS == 1 && meta.restart) $display("note: source numbering restarts, record order check off");
     if (BEAMS > 1 && meta.restart)
@@ -412,6 +415,10 @@ module tb_top
       addr = counters[i].beam < 0 ? REG_CNT_BASE + 12'(4 * counters[i].index) :
           beam_counter_addr(counters[i].beam, counters[i].index);
       u_harness.u_axil.read(addr, value, resp);
+      if (highest != expected)
+        $display("counter %s%0d = 0x%08h, range 0x%08h to 0x%08h",
+                 counters[i].beam < 0 ? "" : $sformatf("of beam %0d ", counters[i].beam),
+                 counters[i].index, value, expected, highest);
       if (resp !== RESP_OKAY || $isunknown(value) || value < expected || value > highest)
         fail($sformatf(
              "counter %s%0d = 0x%08h (response %0d), expected 0x%08h%s",

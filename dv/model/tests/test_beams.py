@@ -261,3 +261,61 @@ def test_a_source_that_outruns_its_share_is_flagged_unless_unchecked(tmp_path):
     assert all(len(row) == 4 for row in ranged)
     records = lines(tmp_path / "unchecked" / "records.txt")
     assert all((int(line.split()[0], 16) >> 61) & 3 != 2 for line in records)
+
+
+def test_a_beams_records_do_not_depend_on_the_other_beams_packets(tmp_path):
+    pytest.importorskip("scapy")
+    beams = [{"pulses": pulses} for pulses in PULSES]
+    generate(case(beam=beams, interleave={"idle": [1, 2, 3]}), tmp_path / "alone", "pkt")
+    beams[1]["errors"] = [{"at": 60, "kind": "displace", "by": 3}, {"at": 90, "kind": "restart", "count": 3}]
+    beams[2]["packet"] = {"faults": [{"at": 50, "bad_csum": True}, {"at": 51, "beam": 7}]}
+    beams[3]["timing"] = {"outages": [{"at": 100, "length": 20}]}
+    generate(case(beam=beams, interleave={"phase": "random"}), tmp_path / "mixed", "pkt")
+    assert beam_records(tmp_path / "mixed", 0) == beam_records(tmp_path / "alone", 0)
+    assert len(beam_records(tmp_path / "mixed", 0)) == 2
+    alone = beam_counters(tmp_path / "alone")
+    mixed = beam_counters(tmp_path / "mixed")
+    assert all(mixed[(0, index)] == alone[(0, index)] for index in P.BCNT.values())
+
+
+def test_a_stalled_sink_overflows_only_the_flooding_beams_fifo():
+    from igz_model.beams import BeamSink, CounterSet
+    from igz_model.clus import Clusterer, Record
+
+    counters = CounterSet(4)
+    sink = BeamSink((1000, 5000), 4)
+    clus = [Clusterer(counters.beam[beam], beam=beam) for beam in range(4)]
+
+    def offer(beam, cycle):
+        record = Record(count=cycle, dm=1, width=0, snr=2000, size=1, dm_lo=1, dm_hi=1, beam=beam)
+        sink.offer(beam, record, cycle, counters.beam[beam], clus[beam])
+
+    for k in range(40):
+        offer(0, 1000 + 10 * k)
+    for k in range(5):
+        offer(1, 2000 + 10 * k)
+    offer(0, 7000)
+    offer(1, 7000)
+    assert counters.beam[0]["CL_FIFO_DROP"] == 40 - 33
+    assert counters.beam[1]["CL_FIFO_DROP"] == 0
+    assert counters["CL_FIFO_DROP"] == 7
+    flagged = [record.beam for record in sink.records if record.overflow]
+    assert flagged == [0]
+    assert sink.records[-2].overflow and not sink.records[-1].overflow
+
+
+def test_a_payload_on_full_slots_counts_in_pkt_full_and_its_beams_slot_drops():
+    from types import SimpleNamespace
+
+    from igz_model.beams import CounterSet, run_beams
+
+    fe = run_beams(32, 128, 4, [], [], variant="pkt").front_end[2]
+    counters = CounterSet(4)
+    fe.counters = counters.beam[2]
+    fe.slot_limit = 0
+    item = SimpleNamespace(claim=0, end=10, ordinal=0)
+    assert fe.receive_payload(item, 5, np.zeros(32, dtype=np.uint8)) == []
+    table = counters.table()
+    assert table[P.CNT4["PKT_FULL"]] == 1 and table[P.CNT4["FE_SLOT_DROP"]] == 1
+    assert table[P.beam_counter_index(2, "FE_SLOT_DROP")] == 1
+    assert table[P.beam_counter_index(1, "FE_SLOT_DROP")] == 0

@@ -42,6 +42,7 @@ module tb_prx_beams;
 
   logic frame_tready;
   logic [BEAMS-1:0] beam_ready = '0;
+  logic [BEAMS-1:0] trig_pending = '0;
   logic spec_valid;
   logic spec_ready = 1'b0;
   spec_t spec;
@@ -85,7 +86,7 @@ module tb_prx_beams;
       .i_fe_cfg      (fe_cfg),
       .i_plan        (plan),
       .i_plan_active (1'b0),
-      .i_trig_pending('0),
+      .i_trig_pending(trig_pending),
       .i_beam_ready  (beam_ready),
       .o_spec_valid  (spec_valid),
       .i_spec_ready  (spec_ready),
@@ -113,7 +114,7 @@ module tb_prx_beams;
         .i_fe_cfg      (fe_cfg),
         .i_plan        (plan),
         .i_plan_active (1'b0),
-        .i_trig_pending(1'b0),
+        .i_trig_pending(trig_pending[b]),
         .i_beam_ready  (1'b1),
         .o_spec_valid  (ref_valid[b]),
         .i_spec_ready  (ref_ready[b]),
@@ -187,14 +188,25 @@ module tb_prx_beams;
   int out_of_range = 0;
   spectrum_t beam0_sent[$];  // every beam 0 frame is in order, so it leaves as sent
 
-  task automatic send_frame(int beam, longint unsigned seq, int gap);
+  int bad_payload = 0;  // frames with a bad magic as well as a beam id out of range
+
+  task automatic send_frame(int beam, longint unsigned seq, int gap, bit bad_magic = 0);
     byte unsigned power[NCHAN];
     byte unsigned beam_id;
     bytes_t b;
     int beats;
 
-    beam_id = (beam < 0) ? 8'(BEAMS + $urandom_range(251)) : 8'(beam);
+    case ($urandom_range(3))
+      0: beam_id = 8'(BEAMS);
+      1: beam_id = 8'hFF;
+      default: beam_id = 8'(BEAMS + $urandom_range(251));
+    endcase
+    if (beam >= 0) beam_id = 8'(beam);
     b = build_frame(64'(seq), beam_id, power);
+    if (bad_magic) begin
+      b[43] ^= 8'h01;
+      bad_payload++;
+    end
     if (beam == 0) begin
       spectrum_t s;
       s.count = seq & ((64'd1 << COUNT_W) - 1);
@@ -203,7 +215,7 @@ module tb_prx_beams;
       s.power = power;
       beam0_sent.push_back(s);
     end
-    if (beam < 0) out_of_range++;
+    if (beam < 0 && !bad_magic) out_of_range++;
     else frames_sent[beam]++;
 
     beats = (b.size() + 7) / 8;
@@ -222,7 +234,7 @@ module tb_prx_beams;
       frame_tlast <= (k == beats - 1);
       frame_beam <= beam;
       @(posedge clk);
-      if (!frame_tready) $fatal(1, "frame input not ready out of reset");
+      if (!frame_tready && since_reset > 2) $fatal(1, "frame input not ready out of reset");
     end
     frame_tvalid <= 1'b0;
     frame_tlast <= 1'b0;
@@ -239,10 +251,13 @@ module tb_prx_beams;
   int credit[BEAMS];
   longint credit_due[BEAMS][$];
   bit hold[BEAMS];
+  bit pending_on = 1;  // pending triggers come and go, until the quiet end
   longint cycle = 0;
+  int since_reset = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    since_reset <= rst_n ? since_reset + 1 : 0;
     if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: no end after %0d cycles", CYCLE_LIMIT);
   end
 
@@ -267,6 +282,11 @@ module tb_prx_beams;
       end
     end
     spec_ready <= ($urandom_range(99) < 85);
+    // A pending trigger lifts the fill limit of its beam alone
+    for (int b = 0; b < BEAMS; b++) begin
+      if (!pending_on) trig_pending[b] <= 1'b0;
+      else if ($urandom_range(999) == 0) trig_pending[b] <= !trig_pending[b];
+    end
     for (int b = 0; b < BEAMS; b++) ref_ready[b] <= !hold[b] && ($urandom_range(99) < 85);
   end
 
@@ -282,6 +302,7 @@ module tb_prx_beams;
   int dut_beam = 0;
   int ref_ch[BEAMS];
   int matched[BEAMS];
+  int after_reset[BEAMS];
   int fills[BEAMS];
   int beam0_checked = 0;
   int dut_ev[BEAMS][9];
@@ -392,6 +413,13 @@ module tb_prx_beams;
         ref_full[b] += int'(ref_pkt_ev[b].full);
       end
       count_pkt(dut_pkt, pkt_ev);
+    end else begin
+      // Spectra under way are lost to a reset in both
+      dut_open = 0;
+      for (int b = 0; b < BEAMS; b++) begin
+        dut_q[b].delete();
+        ref_q[b].delete();
+      end
     end
   end
 
@@ -474,6 +502,7 @@ module tb_prx_beams;
     for (int round = 0; round < ROUNDS; round++) begin
       order = {0, 1, 2, 3};
       if (round % 3 == 1) order.push_back(-1);
+      if (round % 10 == 7) order.push_back(-2);
       order.shuffle();
       foreach (order[i]) begin
         longint unsigned seq;
@@ -484,7 +513,9 @@ module tb_prx_beams;
           3: seq = beam3_seq();
           default: seq = 64'($urandom);
         endcase
-        send_frame(order[i], seq, 4 + $urandom_range(16));
+        // A payload fault is counted ahead of the beam id
+        if (order[i] == -2) send_frame(-1, seq, 4 + $urandom_range(16), 1);
+        else send_frame(order[i], seq, 4 + $urandom_range(16));
       end
     end
     drain(2000);
@@ -518,7 +549,31 @@ module tb_prx_beams;
     for (int round = 0; round < 8; round++) begin
       for (int b = 0; b < BEAMS; b++) send_frame(b, next_seq[b]++, 10);
     end
+
+    // Reset in the middle of a beam 0 frame, while spectra of every beam are
+    // on their way out. The next packets of each beam set its expected number.
+    fork
+      send_frame(0, next_seq[0]++, 10);
+      begin
+        repeat (7) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    beam0_sent.delete();
+    after_reset = matched;
+    drain(20);
+    for (int round = 0; round < 8; round++) begin
+      for (int b = 0; b < BEAMS; b++) send_frame(b, next_seq[b]++, 10);
+    end
+    pending_on = 0;
     drain(6000);
+    for (int b = 0; b < BEAMS; b++) begin
+      if (matched[b] < after_reset[b] + 8) begin
+        fail($sformatf("beam %0d: %0d spectra after the reset", b, matched[b] - after_reset[b]));
+      end
+    end
 
     // RESULTS
     for (int b = 0; b < BEAMS; b++) begin
@@ -545,9 +600,10 @@ module tb_prx_beams;
     if (dut_pkt[0] != out_of_range) fail($sformatf("%0d beam id drops, %0d sent", dut_pkt[0],
                                                    out_of_range));
     if (ref_pkt[0] != 0) fail("a single-beam input counted a beam id");
-    if (dut_pkt[11] != ref_pkt[11] + out_of_range) fail("frame counts differ");
+    if (dut_pkt[11] != ref_pkt[11] + out_of_range + bad_payload) fail("frame counts differ");
+    if (dut_pkt[2] != ref_pkt[2] + bad_payload) fail("payload drops differ");
     for (int i = 1; i < 11; i++) begin
-      if (dut_pkt[i] != ref_pkt[i]) fail($sformatf("packet event %0d: %0d, single-beam %0d", i,
+      if (i != 2 && dut_pkt[i] != ref_pkt[i]) fail($sformatf("packet event %0d: %0d, single-beam %0d", i,
                                                    dut_pkt[i], ref_pkt[i]));
     end
     if (dut_pkt[1] != dut_ev[3][0]) fail("full and slot drops differ");
@@ -556,8 +612,8 @@ module tb_prx_beams;
                b, matched[b], fills[b], dut_ev[b][8], dut_ev[b][5], dut_ev[b][4], dut_ev[b][3],
                dut_ev[b][2], dut_ev[b][1], dut_ev[b][0]);
     end
-    $display("beam 0 checked against its frames: %0d; beam id out of range: %0d", beam0_checked,
-             out_of_range);
+    $display("beam 0 checked against its frames: %0d; beam id out of range: %0d, with a bad magic: %0d",
+             beam0_checked, out_of_range, bad_payload);
     if (matched[1] < ROUNDS || fills[2] == 0 || dut_ev[2][2] == 0 || dut_ev[2][1] == 0 ||
         dut_ev[2][5] == 0 || dut_ev[1][5] != 0 || dut_ev[3][4] == 0 || dut_ev[3][1] == 0) begin
       fail("the sequences did not reach every case");
