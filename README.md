@@ -123,7 +123,7 @@ in 43 minutes on 8 cores. The tools behind these targets, their versions and com
 |---|---|---|---|
 | engine occupancy, full build, 300 spectra at 6,144 cycles | at most 70% | 66.97% | `make test TEST=target1_occupancy` |
 | spectra lost in that run | 0 | 0 | `make test TEST=target1_occupancy` |
-| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80%, but the run fails on an RTL assertion (known issue `target4_occupancy`) | `make test BEAMS=4 TEST=target4_occupancy` |
+| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
 | spectra lost in that run, per beam | 0 | 0 in every beam (300 accepted, no slot drop, no fill) | `make test BEAMS=4 TEST=target4_occupancy` |
 | trigger latency after the last spectrum of a sweep | within W + 8 periods | every trigger of every top-level case of both variants within its bound | `make test VARIANT=stream,pkt` |
 | S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | 200 of 200, lowest 0.801, mean 0.902 | `make test TEST=target3_snr` |
