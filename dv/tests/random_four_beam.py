@@ -3,6 +3,7 @@
 import random
 
 NDM_PER_BEAM = 32  # test4: 128 trial DMs over four beams
+PLAN_GAP = 1000  # idle input cycles at a plan switch
 WIDTHS = [1, 1, 2, 2, 3, 4, 6, 8, 12, 16]
 
 # Faults that one beam may carry, and the variants they apply to
@@ -50,6 +51,22 @@ def draw_fault(rng, kind, first, last, decim):
     if kind == "displace":
         return {"errors": [{"at": at, "kind": "displace", "by": rng.randint(1, 12)}]}
     return {"packet": {"faults": [{"at": at, "beam": rng.choice([4, 5, 128, 255])}]}}
+
+
+def quiet_switch(case, switch_at):
+    """Hold every beam's input idle before the switch slot, with the watchdog quiet meanwhile.
+
+    The bench holds the input while it writes the plan, and the model takes
+    the writes and APPLY as instant. Only an idle input covering the writes
+    and the validation after APPLY keeps the two timelines equal, so that the
+    plan is accepted before the first spectrum of the new plan reaches norm and
+    no arrival moves against a watchdog deadline. No fill may fall in the gap
+    either, since one reaching norm during validation would race the switch.
+    """
+    for beam in case["beam"]:
+        beam.setdefault("timing", {}).setdefault("gaps", []).append({"at": switch_at, "idle": PLAN_GAP})
+    fe = case.setdefault("fe", {})
+    fe["timeout"] = max(fe.get("timeout", case["period"] // 4), PLAN_GAP + case["period"])
 
 
 def random_case(seed, variant, attempt=0):
@@ -127,4 +144,6 @@ def random_case(seed, variant, attempt=0):
         case["fe"] = {"timeout": rng.choice([period // 4, period, 2 * period])}
     if rng.random() < 0.5:
         case["bench"] = {"sink_ready": rng.choice([40, 70, 90])}
+    if plans:
+        quiet_switch(case, switch_at)
     return case
