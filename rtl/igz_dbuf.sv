@@ -107,7 +107,7 @@ module igz_dbuf
   if (BEAMS > 1) begin : g_in_beam
     assign in_beam    = bidx_t'(i_samp.beam);
     assign in_slot    = fill_slot_r[in_beam];
-    assign in_full    = full_r[in_beam];
+    assign in_full    = i_samp_valid && full_r[in_beam];
     assign in_restart = tags_r[in_beam][in_slot].restart;
     assign sweep_head = head_slot_r[sweep_beam_r];
     assign sweep_next = wr_word_r[sweep_beam_r];
@@ -123,7 +123,8 @@ module igz_dbuf
   // Every beam has its own slots, so a full beam holds back only its own
   // samples. Credits at norm keep this from happening in operation. The
   // full flags are registered to keep the path from the sample's beam to
-  // ready short.
+  // ready short. The beam field is undefined while valid is low (rfi's output
+  // FIFO is not reset), so the flag is qualified with valid to keep ready known.
   assign lane = i_samp.t[1:0];
   assign o_samp_ready = live_r && !in_full;
   assign take = i_samp_valid && o_samp_ready;
