@@ -8,7 +8,9 @@ clusters the detections and raises a fixed-latency trigger. Candidates leave
 as two-beat records on a 64-bit AXI4-Stream, and a host programs the search
 plan over AXI4-Lite. The block ships with a stream input and a packet input.
 
-This is release 1.0 of the single-beam block, in both variants.
+This is release 1.0 of the single-beam block, in both variants. The same RTL
+also builds with `BEAMS=4` as a search of four formed beams that share the
+engines (see *Four-beam build*), which is new since 1.0.
 
 ```
  spectra (AXI4-Stream, 64-bit)        Ethernet/IPv4/UDP frames (AXI4-Stream, 64-bit)
@@ -90,6 +92,41 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | full | 256 | 16 | 1,024 | product, `make synth` |
 | layout | 64 | 4 | 256 | place and route, `make pnr` |
 | test | 32 | 2 | 64 | most simulation, `make gls` |
+| full4 | 256 | 16 | 1,024 (256 per beam) | four beams, `make synth BEAMS=4` |
+| layout4 | 64 | 4 | 256 (64 per beam) | four beams, `make pnr BEAMS=4` |
+| test4 | 32 | 2 | 128 (32 per beam) | four-beam simulation, `make gls BEAMS=4` |
+
+## Four-beam build
+
+With the parameter `BEAMS=4` each top searches four formed beams. The beams
+share the plan, the mask, the engines and the delay lines, and each beam
+gets a quarter of every delay line (512 samples), a quarter of the trial
+contexts and a quarter of the engine time, so the macros of the delay lines,
+boxcars and S/N statistics keep their single-beam sizes. `BEAMS=1` is the
+released block, with the same ports, registers, records and results.
+
+- Stream input: the beam index sits in `tuser[49:48]` above the counter, and
+  spectra of the four beams interleave whole in any order and phase. `tready`
+  stays high outside reset, each beam has two spectrum slots, and a spectrum
+  whose beam has no free slot is dropped and counted for that beam.
+- Packet input: the payload's beam id selects the beam, an id of 4 or more is
+  dropped under its own cause, and each beam has its own reorder window,
+  deadlines and 16 payload slots.
+- Each beam keeps its own sequence state, watchdog, statistics, dead channels,
+  SK state, staging slots, delay-line region, S/N statistics, blanking,
+  storm detector, cluster table, release queue and 32-record candidate FIFO.
+  A fault in one beam costs no other beam a spectrum, a record or a trigger.
+- Credits at the input of normalization let a beam's spectrum in only when
+  the beam has staging room. Sweeps go round-robin among beams with a
+  complete batch, and every sweep runs upward. Normalization takes two
+  channels per cycle before decimation.
+- `o_trig` has one bit per beam, records carry the beam in beat 0, the
+  beams' FIFOs are read out round-robin, and a register block of 32 counters
+  per beam, `IRQ_BEAM` and `BEAM_SEL` sit beside the single-beam registers.
+
+The interface specification's section *Four-beam build* gives the ports,
+registers and rules, and `doc/design_review.rst` the review of the plan
+(FB-1 to FB-6) with the tests that cover it.
 
 ## Running
 
@@ -98,9 +135,10 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | `make test VARIANT=stream` | unit and top-level tests of the stream top and the target measurements; `VARIANT=pkt` for the packet top, `VARIANT=stream,pkt` for both |
 | `make test TEST=name SEED=n` | one test with seed `n` for the bench's timing, the simulator and the case noise |
 | `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n`, of the packet top with `VARIANT=pkt` |
+| `make test BEAMS=4 VARIANT=...` | the four-beam tests of `dv/tests/tests4.txt` on the test4 build (full4 for the occupancy row); `TEST=top_random SEED=n` draws a four-beam case; `BEAMS=4` also selects the four-beam builds for `lint`, `elab`, `synth`, `pnr` and `gls` |
 | `make lint VARIANT=...` | Verilator `-Wall` and slang on the full, layout and test builds |
 | `make elab VARIANT=...` | elaboration refusing latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs: delay-line pointers, FIFO, skid buffer, release order, trigger count, packet reorder window at windows 2 and 4, counter saturation and clear |
+| `make formal` | SymbiYosys proofs, side by side: delay-line pointers (one beam, and four beams with their regions), FIFO, skid buffer, release order, trigger count (one beam, and per beam at four), packet reorder window at windows 2 and 4 and with four beams at window 2, counter saturation and clear |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes to over an hour each) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
