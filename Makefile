@@ -89,7 +89,8 @@ clean:
 
 # PLANTED FAULTS, each on a copy of the RTL
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" --jobs $(JOBS) \
+	    $(if $(IDS),--ids $(IDS))
 
 # EQUIVALENCE PROOFS OF THE PLANTED FAULTS THAT SURVIVE (outside CI, minutes each)
 mutant-proofs:

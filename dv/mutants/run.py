@@ -71,8 +71,10 @@ def run_row(row, args):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    # Four-beam rows run on the test build
+    beams = "4" if row["test"].startswith("fb_") else "1"
     cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "--root", str(work), "--sim", args.sim,
-           "--random-start", args.random_start, "--test", row["test"], "--jobs", "1",
+           "--random-start", args.random_start, "--beams", beams, "--test", row["test"], "--jobs", "1",
            "--known", "/dev/null", "--out", str(work / "tests")]
     proc = subprocess.run(cmd, capture_output=True, text=True)
     log = work / "tests" / f"{row['test']}.log"
@@ -92,12 +94,17 @@ def main():
     parser.add_argument("--random-start", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--ids", default="", help="rows to run, as in 1,5,13; enabled or not")
     args = parser.parse_args()
 
     enabled = set(read_pairs(HERE / "enabled.txt"))
     waived = read_pairs(HERE / "waived.txt")
     proved = read_pairs(HERE / "proved.txt")
-    rows = [row for row in read_rows() if row["test"] in enabled]
+    if args.ids:
+        chosen = set(args.ids.split(","))
+        rows = [row for row in read_rows() if row["id"] in chosen]
+    else:
+        rows = [row for row in read_rows() if row["test"] in enabled]
     if not rows:
         print("no planted fault has an enabled test")
         print("0 passed, 1 failed")
