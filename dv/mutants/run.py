@@ -54,6 +54,18 @@ def find_line(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+def read_ends(path, size=1 << 20):
+    """First and last megabyte of a log. A fault can make a run print gigabytes
+    of assertion messages, and the build errors and the time-out sit at the ends."""
+    with path.open("rb") as log:
+        head = log.read(size)
+        log.seek(0, os.SEEK_END)
+        end = log.tell()
+        log.seek(max(len(head), end - size))
+        tail = log.read()
+    return (head + b"\n" + tail).decode(errors="replace")
+
+
 def run_row(row, args):
     work = ROOT / args.out / row["id"]
     if work.exists():
@@ -78,7 +90,7 @@ def run_row(row, args):
            "--known", "/dev/null", "--out", str(work / "tests")]
     proc = subprocess.run(cmd, capture_output=True, text=True)
     log = work / "tests" / f"{row['test']}.log"
-    text = log.read_text(errors="replace") if log.exists() else ""
+    text = read_ends(log) if log.exists() else ""
     if proc.returncode == 0:
         return row, "SURVIVED"
     if BUILD_ERROR.search(text):
