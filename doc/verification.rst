@@ -1463,7 +1463,7 @@ four beams (``srx``, ``prx_beams``, ``norm4``, ``dedisp``, ``clus``, ``snr``,
 lines the four-beam changes moved or removed were moved with them, and the
 comment block of the table names those that now change a different line.
 
-``make mutants`` (seed 1, two jobs, 6 minutes 40 seconds on a shared
+``make mutants`` (seed 1, two jobs, 3 minutes 36 seconds on a shared
 machine) gave these outcomes for the 46 rows of the table:
 
 .. list-table::
