@@ -37,7 +37,7 @@ $(error BEAMS is 1 or 4)
 endif
 BUILDS        := full layout test
 
-.PHONY: all test lint elab formal model synth pnr mutants mutant-proofs coverage clean
+.PHONY: all test lint elab formal model targets4 synth pnr mutants mutant-proofs coverage clean
 
 all: lint test elab
 
@@ -77,6 +77,11 @@ formal:
 # MODEL TARGETS
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+# FOUR-BEAM S/N AND RFI TARGETS on the model chain, every beam (outside CI)
+targets4:
+	PYTHONPATH=dv/model $(PYTHON) -m igz_model snr-target --beams 4 --jobs $(JOBS)
+	PYTHONPATH=dv/model $(PYTHON) -m igz_model rfi-target --beams 4
 
 # FULL-SIZE SYNTHESIS
 synth:

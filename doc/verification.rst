@@ -1487,8 +1487,9 @@ machine) gave these outcomes for the 46 rows of the table:
 
 Row 48 stores the wrong owed-fill count with a spectrum that is accepted in
 the same cycle as one of its beam's owed watchdog fills starts. No test
-drives that cycle, so the row fails ``make mutants`` and is listed in
-``dv/tests/known_issues.txt``. After the four-beam changes the proofs of
+drives that cycle. It is listed in ``dv/tests/known_issues.txt`` as
+``planted_fault_48``, and ``make mutants`` reports a survivor so listed
+without failing the run. After the four-beam changes the proofs of
 rows 3 and 22 were run again and pass, and row 46 was proved on the
 four-beam test build. The proofs of rows 12 and 29 were stopped unfinished
 (their files changed, and each was on course to take well over half an
