@@ -707,6 +707,59 @@ module tb_srx;
     ready_percent = 90;
   endtask
 
+  // Spectra accepted as an owed fill starts. The probe reads the beam's own
+  // signals, so the phase below fails if latency moves the sweep off the cycle.
+  int owed_start_hits [BEAMS];
+
+  for (genvar b = 0; b < BEAMS; b++) begin : g_owed_probe
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_beam[b].u_beam.accept && u_dut.g_beam[b].u_beam.owed_claim)
+        owed_start_hits[b]++;
+    end
+  end
+
+  // A beam owes two watchdog fills while it has no credit. Credit returns
+  // while its next spectrum arrives, and the arrival is swept across a window
+  // so that in some trial the spectrum is accepted in exactly the cycle its
+  // first owed fill starts. Only the two owed fills may go out before it.
+  task automatic phase_owed_start();
+    localparam int PER = 40;
+    localparam int TMO = 20;
+    for (int b = 0; b < BEAMS; b++) begin
+      owed_start_hits[b] = 0;
+      for (int offset = -12; offset <= 20; offset++) begin
+        int hits;
+        hits = owed_start_hits[b];
+        start_phase($sformatf("owed start, beam %0d, offset %0d", b, offset), 2, 2, PER, TMO, '0);
+        ready_percent = 100;
+        credit_return[b] = 0;
+        credits[b] = 1;
+        send(b, src[b] & COUNT_MASK);
+        while (exp_ev[b][EV_TIMEOUT_FILL] < 2 || exp_q[b].size() != 2) @(negedge clk);
+        idle(4);
+
+        // The next counter follows the two fills
+        src[b] += 3;
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(negedge clk);
+            send(b, src[b] & COUNT_MASK);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(negedge clk);
+            credits[b] = CREDITS;
+            credit_return[b] = 1;
+          end
+        join
+        end_phase();
+        if (owed_start_hits[b] != hits) $display("  accepted as an owed fill started");
+      end
+      if (owed_start_hits[b] == 0)
+        fail($sformatf("beam %0d: no spectrum accepted as an owed fill started", b));
+    end
+    ready_percent = 90;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -732,6 +785,7 @@ module tb_srx;
     phase_jump();
     phase_throughput();
     phase_busy();
+    phase_owed_start();
 
     $display("cycles with events of several beams: %0d", multi_beam_event_cycles);
     if (multi_beam_event_cycles == 0) fail("no cycle with events of several beams");
