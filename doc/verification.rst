@@ -1463,7 +1463,7 @@ four beams (``srx``, ``prx_beams``, ``norm4``, ``dedisp``, ``clus``, ``snr``,
 lines the four-beam changes moved or removed were moved with them, and the
 comment block of the table names those that now change a different line.
 
-``make mutants`` (seed 1, two jobs, 3 minutes 36 seconds on a shared
+``make mutants`` (seed 1, two jobs, 3 minutes 42 seconds on a shared
 machine) gave these outcomes for the 46 rows of the table:
 
 .. list-table::
@@ -1472,23 +1472,17 @@ machine) gave these outcomes for the 46 rows of the table:
    * - outcome
      - rows
    * - caught
-     - 36
+     - 37
    * - proved equivalent
      - 7 (3, 12, 22, 26, 29, 35, 46)
    * - waived
      - 2 (7, 39)
-   * - survived
-     - 1 (48)
 
-Row 48 stores the wrong owed-fill count with a spectrum that is accepted in
-the same cycle as one of its beam's owed watchdog fills starts. No test
-drives that cycle, so the row fails ``make mutants`` and is listed in
-``dv/tests/known_issues.txt``. After the four-beam changes the proofs of
-rows 3 and 22 were run again and pass, and row 46 was proved on the
-four-beam test build. The proofs of rows 12 and 29 were stopped unfinished
-(their files changed, and each was on course to take well over half an
-hour), so their equivalence rests on runs against the single-beam RTL. The
-files of rows 26 and 35 did not change.
+After the four-beam changes the proofs of rows 3 and 22 were run again and
+pass, and row 46 was proved on the four-beam test build. The proofs of rows
+12 and 29 were stopped unfinished (their files changed, and each was on
+course to take well over half an hour), so their equivalence rests on runs
+against the single-beam RTL. The files of rows 26 and 35 did not change.
 
 Target measurements
 -------------------

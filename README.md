@@ -128,7 +128,7 @@ in 43 minutes on 8 cores. The tools behind these targets, their versions and com
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.6% branches (the packet window's units `igz_prx_slots`, `igz_prx_seq`, `igz_prx_deadline` and `igz_prx_release` 100% of lines, 95.9% to 100% of branches) | `make coverage` |
-| planted faults caught | 30, at most two waived | 46 rows: 36 caught, 7 proved equivalent, 2 waived, 1 survived (row 48, a known issue); two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
+| planted faults caught | 30, at most two waived | 46 rows: 37 caught, 7 proved equivalent, 2 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.265 / +3.437 ns, hold +0.205 / +0.097 ns, 0 DRC, 0 unrouted, 224,703 cells, 17 macros, 52% utilization; packet: setup +1.824 / +3.839 ns, hold +0.035 / +0.018 ns, 0 DRC, 0 unrouted, 238,985 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 13,337, packet 13,282; without them, on the RTL before the last unit splits: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
@@ -198,10 +198,6 @@ packet source, and the clusterer's order limit needs a storm of more than
   early, which moves only cycle timing that no document fixes, and a write of
   the SK sums in the cycle after reset, which the first spectrum of every
   block overwrites before it is read.
-- Planted fault 48 survives every test tried, so `make mutants` fails on it.
-  It stores a wrong owed-fill count only when a spectrum is accepted in the
-  same cycle as an owed watchdog fill of its beam starts, and no test drives
-  that cycle.
 - The equivalence proofs of planted faults 12 and 29 were not run again after
   the four-beam changes to their files.
 - If the held records of the clusterer span more than half the 32-bit sample
