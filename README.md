@@ -151,18 +151,22 @@ Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
 known issues in `dv/tests/known_issues.txt`. A listed known issue still runs,
 and its failure is reported without failing the run. CI runs `.ci/run`,
 which installs the Python packages of `dv/requirements.txt` and runs lint and
-elab of both tops, formal, the tests of both variants, mutants and coverage,
-in 43 minutes on 8 cores. The tools behind these targets, their versions and commands are in `tools/`
+elab of both tops at one and four beams, formal, the tests of both variants at
+one and four beams, mutants and coverage. The four-beam rows are in
+`dv/tests/tests4.txt`. The tools behind these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
 ## Measured results
+
+The single-beam figures below were measured on the release 1.0 RTL, except
+where a row says otherwise. The four-beam work changed the single-beam RTL
+only in form (the same tests pass bit-exact), and the rows marked *final RTL*
+were run again on it.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | engine occupancy, full build, 300 spectra at 6,144 cycles | at most 70% | 66.97% | `make test TEST=target1_occupancy` |
 | spectra lost in that run | 0 | 0 | `make test TEST=target1_occupancy` |
-| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
-| spectra lost in that run, per beam | 0 | 0 in every beam (300 accepted, no slot drop, no fill) | `make test BEAMS=4 TEST=target4_occupancy` |
 | trigger latency after the last spectrum of a sweep | within W + 8 periods | every trigger of every top-level case of both variants within its bound | `make test VARIANT=stream,pkt` |
 | S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | 200 of 200, lowest 0.801, mean 0.902 | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
@@ -174,7 +178,6 @@ in 43 minutes on 8 cores. The tools behind these targets, their versions and com
 | hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 13,337, packet 13,282; without them, on the RTL before the last unit splits: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.06 ns to spare, 222,700 cells, 55,241 flops, 48 macros; packet 0.10 ns to spare, 222,762 cells, 53,619 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
-| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
@@ -182,6 +185,21 @@ of fan-out 64 that synthesis leaves to the layout, the same runs report a
 worst slack of -6.48 ns (stream) and -5.97 ns (packet). The full build has
 not been placed.
 KLayout DRC and LVS and power analysis have not been run.
+
+### Four-beam build
+
+All four-beam figures are on the final RTL.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 64 rows pass, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
+| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
+| spectra lost in that run, per beam | 0 | 0 in every beam (300 accepted, no slot drop, no fill) | `make test BEAMS=4 TEST=target4_occupancy` |
+| trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
+| S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | missed: 794 of 800; beam 0 200 of 200 (lowest 0.801), beam 1 199, beam 2 196, beam 3 199 (lowest 0.786, widths 12 to 14) | `make targets4` |
+| RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
+| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.21 ns to spare, 312,115 cells, 80,162 flops, 55 macros; packet 0.13 ns to spare, 334,260 cells, 86,909 flops, 57 macros (worst slack by ideal clocks -6.26 and -9.29 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
+| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 ## Known issues
 
