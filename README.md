@@ -159,9 +159,9 @@ one and four beams, mutants and coverage. The four-beam rows are in
 ## Measured results
 
 The single-beam figures below were measured on the release 1.0 RTL, except
-where a row says otherwise. The four-beam work changed the single-beam RTL
-only in form (the same tests pass bit-exact), and the rows marked *final RTL*
-were run again on it.
+where a row says *final RTL*. The four-beam work changed files that the
+single-beam build uses, and every single-beam test still passes bit-exact on
+the final RTL, but the layouts of the single-beam build were not run again.
 
 | figure | target | measured | make target |
 |---|---|---|---|
