@@ -290,3 +290,45 @@ packet source, and the clusterer's order limit needs a storm of more than
 - Fast-corner hold slack of both layouts (+0.097 ns stream, +0.018 ns
   packet) is under the flow's 0.2 ns margin, though not negative. The packet
   layout's slow-corner hold slack (+0.035 ns) is also under it.
+
+### Four-beam build
+
+- The S/N target is missed in the four-beam measurement: 6 of 800 pulses
+  (widths 12 to 14, in beams 1 to 3) fall between 0.786 and 0.799 of the
+  float matched filter (`make targets4`). On the pulses compared, each beam
+  gives exactly the single beam's S/N, so this is the single-beam search
+  plan's thin margin at widths 11 to 14 (also seen on pulse seed 8 above)
+  met on more pulse draws. Raising it means changing the search arithmetic
+  of both builds.
+- The clusterer keeps one cluster table and release queue in logic and parks
+  the three other beams' copies in about 18,400 flops, exchanged in one cycle
+  at a sweep boundary. Parking them in SRAM would save much of that area at
+  the cost of a swap over several cycles. The packet front end keeps a whole
+  reorder window per beam, including four copies of its settings registers
+  (about 1,000 flops that could be shared). The full4 builds have 80,162
+  (stream) and 86,909 (packet) flops, against about 55,000 for one beam.
+- At an SK block end of any beam, rfi holds every beam's next spectrum for
+  about three `NCHAN` cycles until the new flags are stored. Results do not
+  depend on it, and credits keep it from costing a spectrum.
+- In the cases with a stepping source and with repeated jumps of 8
+  (`fb_step3`, `fb_jumps8` and their packet forms) the faulty beam's records
+  are not compared, and its counters are checked only as ranges, because its
+  slot drops depend on sweep timing that the model does not follow. The
+  model takes spectra in the order the front ends decide them, and the cases
+  with a plan switch leave the input idle across the switch. The model does
+  not follow the stream watchdog's pause while both of a beam's slots are
+  full, and the random draw keeps the slots from filling.
+- The clusterer and dbuf rely on the rule that every old-epoch batch reaches
+  them before the first new-epoch one, which norm's switch point gives. No
+  assertion catches a late old-epoch sweep, because it looks like a real
+  next switch.
+- Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
+  on the model's hits, not on the records of a tie.
+- The equivalence proofs of planted faults 12 and 29 were stopped unfinished
+  on the four-beam versions of their files, so their status rests on the
+  proofs of the single-beam files. Planted fault 39 is waived on reasoning
+  alone.
+- The four-beam unit benches repeat parts of the single-beam benches (the
+  dedispersion, S/N, clusterer and register benches), and the parking logic
+  of the cluster table and of the release queue is written twice.
+
