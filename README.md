@@ -153,7 +153,9 @@ and its failure is reported without failing the run. CI runs `.ci/run`,
 which installs the Python packages of `dv/requirements.txt` and runs lint and
 elab of both tops at one and four beams, formal, the tests of both variants at
 one and four beams, mutants and coverage. The four-beam rows are in
-`dv/tests/tests4.txt`. The tools behind these targets, their versions and commands are in `tools/`
+`dv/tests/tests4.txt`. A local run of `.ci/run` took 39 minutes from lint to
+the end of the four-beam tests on an 8-core machine that was also running
+two layouts, so the whole run is well over the half hour it should take. The tools behind these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
 ## Measured results
