@@ -201,6 +201,9 @@ All four-beam figures are on the final RTL.
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | missed: 794 of 800; beam 0 200 of 200 (lowest 0.801), beam 1 199, beam 2 196, beam 3 199 (lowest 0.786, widths 12 to 14) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
 | full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.21 ns to spare, 312,115 cells, 80,162 flops, 55 macros; packet 0.13 ns to spare, 334,260 cells, 86,909 flops, 57 macros (worst slack by ideal clocks -6.26 and -9.29 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
+| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 ## Known issues
@@ -333,4 +336,9 @@ packet source, and the clusterer's order limit needs a storm of more than
 - The four-beam unit benches repeat parts of the single-beam benches (the
   dedispersion, S/N, clusterer and register benches), and the parking logic
   of the cluster table and of the release queue is written twice.
+- The layout4 builds are denser than the single-beam layouts (74% and 79%
+  utilization on the same die) and need 24,384 (stream) and 26,188 (packet)
+  hold buffers. Their hold slack is positive but under the flow's 0.2 ns
+  margin at the fast corner (+0.092 and +0.106 ns) and, for the stream
+  layout, at the slow corner (+0.115 ns).
 
