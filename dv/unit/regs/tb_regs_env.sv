@@ -212,7 +212,8 @@ module tb_regs_env
           gap_fill: ev[4],
           timeout_fill: ev[5],
           resync: ev[6],
-          stray: ev[7]
+          stray: ev[7],
+          slot_drop: 1'b0
       };
   assign pkt_ev = '{
           frames: ev[8],
@@ -225,7 +226,8 @@ module tb_regs_env
           dst: ev[15],
           length: ev[16],
           payload: ev[17],
-          full: ev[18]
+          full: ev[18],
+          beam_id: 1'b0
       };
   assign norm_ev = '{spectra: ev[19], clip: ev[20], dead: ev[21], idle_drop: ev[22]};
   assign rfi_ev = '{sk_flag: ev[23], impulse: ev[24]};

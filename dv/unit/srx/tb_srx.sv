@@ -434,8 +434,10 @@ module tb_srx;
     idle(50);
     for (int b = 0; b < BEAMS; b++) begin
       for (int e = 0; e < EV_COUNT; e++) begin
+        ev_e kind;
+        kind = ev_e'(e);
         if (got_ev[b][e] != exp_ev[b][e])
-          fail($sformatf("beam %0d: event %s counted %0d, want %0d", b, ev_e'(e).name(),
+          fail($sformatf("beam %0d: event %s counted %0d, want %0d", b, kind.name(),
                          got_ev[b][e], exp_ev[b][e]));
       end
       $display("  beam %0d: %0d spectra out, %0d accepted, %0d gap fills, %0d timeout fills, %0d stray, %0d slot drops",
