@@ -141,7 +141,7 @@ registers and rules, and `doc/design_review.rst` the review of the plan
 | `make formal` | SymbiYosys proofs, side by side: delay-line pointers (one beam, and four beams with their regions), FIFO, skid buffer, release order, trigger count (one beam, and per beam at four), packet reorder window at windows 2 and 4 and with four beams at window 2, counter saturation and clear |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes to over an hour each) |
-| `make coverage` | line and branch coverage of the RTL under Verilator, both variants |
+| `make coverage` | line and branch coverage of the RTL under Verilator, both variants at one and four beams |
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
 | `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 26 and 30 minutes for the two variants run side by side with `JOBS=4`) |
