@@ -173,7 +173,7 @@ the final RTL, but the layouts of the single-beam build were not run again.
 | S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | 200 of 200, lowest 0.801, mean 0.902 | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
-| line and branch coverage of the RTL, both variants | 90% each | 99.8% lines, 98.6% branches (the packet window's units `igz_prx_slots`, `igz_prx_seq`, `igz_prx_deadline` and `igz_prx_release` 100% of lines, 95.9% to 100% of branches) | `make coverage` |
+| line and branch coverage of the RTL, both variants | 90% each | release 1.0 RTL, one beam: 99.8% lines, 98.6% branches (the packet window's units `igz_prx_slots`, `igz_prx_seq`, `igz_prx_deadline` and `igz_prx_release` 100% of lines, 95.9% to 100% of branches) | `make coverage` |
 | planted faults caught | 30, at most two waived | 46 rows: 37 caught, 7 proved equivalent, 2 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.265 / +3.437 ns, hold +0.205 / +0.097 ns, 0 DRC, 0 unrouted, 224,703 cells, 17 macros, 52% utilization; packet: setup +1.824 / +3.839 ns, hold +0.035 / +0.018 ns, 0 DRC, 0 unrouted, 238,985 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
@@ -190,7 +190,7 @@ KLayout DRC and LVS and power analysis have not been run.
 
 ### Four-beam build
 
-All four-beam figures are on the final RTL.
+All four-beam figures are on the final RTL, except the coverage row.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -204,6 +204,7 @@ All four-beam figures are on the final RTL.
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| line and branch coverage, four-beam top-level rows of both variants | 90% each | 98.6% lines, 95.7% branches (stream 97.8% / 94.6%, packet 98.7% / 95.8%), from a run of the coverage script on the four-beam rows alone, before the last merges; the run of `make coverage` over both variants at one and four beams had not finished when this README was written | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 ## Known issues
