@@ -390,7 +390,10 @@ handled by the rules below at the cycle of its last beat. Sequence numbers
 are compared modulo 2^48.
 
 Reorder window. Valid payloads are held in 16 slots, and sequence numbers are
-compared with the next expected number ``E``. The first valid packet after
+compared with the next expected number ``E``. ``R`` is the number of timeout
+fills made since the last packet sent as data (see *Hold timeout*), so the
+numbers ``E - R`` to ``E - 1`` are the ones the watchdog has just filled. The
+first valid packet after
 reset sets ``E = s``, so no fill is made for packets lost before it, and a
 packet numbered below it that arrives later is handled by the rules below.
 
@@ -400,7 +403,7 @@ packet numbered below it that arrives later is handled by the rules below.
    * - case
      - action
      - counter
-   * - ``E - 8 <= s < E``, or ``s`` already held
+   * - ``E - 8 <= s < E``, ``E - R <= s < E``, or ``s`` already held
      - duplicate or late, dropped
      - ``FE_LATE``
    * - ``E <= s < E + 8``
@@ -447,6 +450,21 @@ not arrived by its due time plus ``FE_TIMEOUT``, it is sent as a fill, ``E``
 advances and ``FE_TIMEOUT_FILL`` counts, whether or not later numbers are held.
 Held numbers behind it are then sent at once. Because deadlines advance by one
 period per number, two adjacent losses cost no more than one ``FE_TIMEOUT``.
+
+A packet dropped as late or duplicate with ``s < E`` shows that the source is
+alive but behind the due times, for example after a pause longer than
+``FE_TIMEOUT`` or after a slide set off by an early packet. When the running
+interval of ``E`` is the last of its chain (see below), such a packet restarts
+it exactly as an arrival as ``E`` would, so the deadline of ``E`` becomes
+``FE_PERIOD + FE_TIMEOUT`` after it. While the chain still has intervals for
+numbers sent early behind ``E``, it changes nothing. A duplicate of a held
+number and a stray never move a deadline, because a held number is ahead of
+``E`` and a resynchronization needs ``E`` to fall overdue. After a pause the
+source's numbers that the watchdog filled are therefore dropped as late, no
+further fill is made while they arrive, and the next number in sequence is
+accepted as ``E``. Only numbers filled by their deadline are lost, however
+long the pause, because the late rule reaches back over every fill of the
+run (``E - R``).
 The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
 stopped at its limit, the next packet that arrives as ``E`` is due at its
