@@ -4,5 +4,6 @@ rtl/igz_ram_2p.sv
 rtl/igz_dbuf.sv
 rtl/igz_dly.sv
 rtl/igz_sum.sv
++incdir+dv/unit/dedisp
 dv/unit/dedisp/tb_dedisp4.sv
 dv/unit/dedisp/tb_dedisp.sv
