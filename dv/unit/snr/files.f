@@ -9,5 +9,6 @@ rtl/igz_snr_plan.sv
 rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 dv/unit/snr/snr_ref_pkg.sv
++incdir+dv/unit/snr
 dv/unit/snr/tb_snr_beams.sv
 dv/unit/snr/tb_snr.sv
