@@ -7,5 +7,6 @@ rtl/igz_clus_release.sv
 rtl/igz_clus_cand.sv
 rtl/igz_clus.sv
 dv/unit/clus/clus_ref_pkg.sv
++incdir+dv/unit/clus
 dv/unit/clus/clus_beams_bench.sv
 dv/unit/clus/tb_clus.sv
