@@ -19,6 +19,15 @@ module clus_beams_bench
   localparam int QUIET_CYCLES = 400;  // batch ends of four beams can queue in the unit
   localparam string FAIL_PREFIX = "beams: ";
 
+  // Random traffic: pulses, DMs per pulse, noise hits, odds of a noise burst
+  // and its size
+  localparam int RANDOM_PULSES = 2;
+  localparam int RANDOM_PULSE_DMS = 5;
+  localparam int RANDOM_NOISE = 4;
+  localparam int RANDOM_BURST_ODDS = 30;
+  localparam int RANDOM_BURST_MIN = 30;
+  localparam int RANDOM_BURST_MAX = 100;
+
   `include "clus_bench.svh"
 
   // ==========================================================================
@@ -323,32 +332,7 @@ module clus_beams_bench
         new_plan($urandom_range(12), $urandom_range(6), $urandom_range(64, 12), $urandom_range(
                  60, 20), $urandom_range(3, 1));
       end
-      for (int b = 0; b < BEAMS; b++) begin
-        int n_pulse;
-        int noise;
-        hits[b].delete();
-        n_pulse = $urandom_range(2);
-        noise   = $urandom_range(4);
-        if ($urandom_range(30) == 0) noise = $urandom_range(100, 30);
-        for (int p = 0; p < n_pulse; p++) begin
-          int d0;
-          int dw;
-          d0 = $urandom_range(NDM - 1);
-          dw = $urandom_range(5);
-          for (int d = d0; (d < d0 + dw) && (d < NDM); d++) begin
-            for (int l = 0; l < 4; l++) begin
-              if ($urandom_range(2) == 0) begin
-                hits[b].push_back(make_hit(b, next_t[b] + l, d, $urandom_range(400, 50)));
-              end
-            end
-          end
-        end
-        for (int n = 0; n < noise; n++) begin
-          hits[b].push_back(
-              make_hit(
-              b, next_t[b] + $urandom_range(3), $urandom_range(NDM - 1), $urandom_range(60, 40)));
-        end
-      end
+      for (int b = 0; b < BEAMS; b++) hits[b] = random_hits(b, next_t[b], NDM);
       // Now and then the sink stalls for a few rounds
       if (!sink_hold && ($urandom_range(30) == 0)) sink_hold = 1;
       else if (sink_hold && ($urandom_range(4) == 0)) sink_hold = 0;

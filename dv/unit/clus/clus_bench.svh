@@ -263,6 +263,36 @@ task automatic send_hits(int beam, hit_t hits[$], int idle_slots);
   end
 endtask
 
+// Random hits of one sweep: a few pulses over neighbouring DMs and lanes, and
+// noise hits, now and then a burst of them
+typedef hit_t hit_queue_t[$];
+
+function automatic hit_queue_t random_hits(int beam, time_t t, int ndm);
+  hit_t hits[$];
+  int   n_pulse;
+  int   noise;
+  n_pulse = $urandom_range(RANDOM_PULSES);
+  noise   = $urandom_range(RANDOM_NOISE);
+  if ($urandom_range(RANDOM_BURST_ODDS) == 0) noise = $urandom_range(RANDOM_BURST_MAX, RANDOM_BURST_MIN);
+  for (int p = 0; p < n_pulse; p++) begin
+    int d0;
+    int dw;
+    d0 = $urandom_range(ndm - 1);
+    dw = $urandom_range(RANDOM_PULSE_DMS);
+    for (int d = d0; (d < d0 + dw) && (d < ndm); d++) begin
+      for (int l = 0; l < 4; l++) begin
+        if ($urandom_range(2) == 0) begin
+          hits.push_back(make_hit(beam, t + time_t'(l), d, $urandom_range(400, 50)));
+        end
+      end
+    end
+  end
+  for (int n = 0; n < noise; n++) begin
+    hits.push_back(make_hit(beam, t + time_t'($urandom_range(3)), $urandom_range(ndm - 1), $urandom_range(60, 40)));
+  end
+  return hits;
+endfunction
+
 task automatic set_plan(int w, int dmwin, int span_max, int storm_hits, int storm_batches);
   plan = '0;
   plan.clus_w = 8'(w);

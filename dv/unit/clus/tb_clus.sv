@@ -14,6 +14,15 @@ module tb_clus;
   localparam int QUIET_CYCLES = 100;
   localparam string FAIL_PREFIX = "";
 
+  // Random traffic: pulses, DMs per pulse, noise hits, odds of a noise burst
+  // and its size
+  localparam int RANDOM_PULSES = 3;
+  localparam int RANDOM_PULSE_DMS = 6;
+  localparam int RANDOM_NOISE = 6;
+  localparam int RANDOM_BURST_ODDS = 15;
+  localparam int RANDOM_BURST_MIN = 40;
+  localparam int RANDOM_BURST_MAX = 120;
+
   logic clk;
   int   errors;
 
@@ -317,8 +326,6 @@ module tb_clus;
   // Random hit streams with random limits, sink backpressure and plan changes
   task automatic t_random(int batches, int ready_pct);
     hit_t hits[$];
-    int n_pulse;
-    int noise;
     int ndm;
     set_ready_pct(ready_pct);
     ndm = 64;
@@ -329,27 +336,7 @@ module tb_clus;
         new_plan($urandom_range(12), $urandom_range(6), $urandom_range(64, 12), $urandom_range(
                  80, 20), $urandom_range(3, 1));
       end
-      hits.delete();
-      n_pulse = $urandom_range(3);
-      noise   = $urandom_range(6);
-      if ($urandom_range(15) == 0) noise = $urandom_range(120, 40);
-      for (int p = 0; p < n_pulse; p++) begin
-        int d0;
-        int dw;
-        d0 = $urandom_range(ndm - 1);
-        dw = $urandom_range(6);
-        for (int d = d0; (d < d0 + dw) && (d < ndm); d++) begin
-          for (int l = 0; l < 4; l++) begin
-            if ($urandom_range(2) == 0) begin
-              hits.push_back(make_hit(0, next_t + l, d, $urandom_range(400, 50)));
-            end
-          end
-        end
-      end
-      for (int n = 0; n < noise; n++) begin
-        hits.push_back(
-            make_hit(0, next_t + $urandom_range(3), $urandom_range(ndm - 1), $urandom_range(60, 40)));
-      end
+      hits = random_hits(0, next_t, ndm);
       sweep_order(hits, b[0]);
       run_batch(hits, 2);
       if (b % 10 == 9) check_quiet($sformatf("random batch %0d", b));
