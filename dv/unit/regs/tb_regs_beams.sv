@@ -12,33 +12,6 @@ module tb_regs_beams
   localparam int unsigned NCHAN = 32;
   localparam int unsigned NDM_MAX = TEST4_NDM;
 
-  localparam logic [1:0] OKAY = 2'b00;
-  localparam logic [1:0] DECERR = 2'b11;
-
-  // Offsets and fields as the interface specification gives them
-  localparam logic [11:0] A_BUILD = 12'h004;
-  localparam logic [11:0] A_CTRL = 12'h008;
-  localparam logic [11:0] A_STATUS = 12'h00C;
-  localparam logic [11:0] A_IRQ_STATUS = 12'h010;
-  localparam logic [11:0] A_IRQ_BEAM = 12'h01C;
-  localparam logic [11:0] A_BEAM_SEL = 12'h020;
-  localparam logic [11:0] A_NDM = 12'h040;
-  localparam logic [11:0] A_DM0 = 12'h044;
-  localparam logic [11:0] A_DECIM = 12'h048;
-  localparam logic [11:0] A_NORM = 12'h04C;
-  localparam logic [11:0] A_SK = 12'h054;
-  localparam logic [11:0] A_SK_BOUNDS = 12'h058;
-  localparam logic [11:0] A_SNR = 12'h060;
-  localparam logic [11:0] A_CLUS = 12'h068;
-  localparam logic [11:0] A_SPAN = 12'h06C;
-  localparam logic [11:0] A_STORM = 12'h070;
-  localparam logic [11:0] A_MAX_DELAY = 12'h018;
-  localparam logic [11:0] A_DEAD = 12'h0C0;
-  localparam logic [11:0] A_SKFLAG = 12'h0E0;
-  localparam logic [11:0] A_CNT = 12'h100;
-  localparam logic [11:0] A_BEAM_CNT = 12'h200;
-  localparam logic [11:0] A_COEF = 12'h400;
-
   // Per-beam counter index of each fe_ev_t field (in declaration order) and
   // clus_ev_t field, and the global counter that adds them
   localparam int NFE = 9;
@@ -50,163 +23,26 @@ module tb_regs_beams
   localparam int C_PKT_BEAM = 19;
 
   // ==========================================================================
-  // DUT
+  // EVENT AND STATUS INPUTS
   // ==========================================================================
-  logic                            rst_n;
-  logic                            awvalid;
-  logic                            awready;
-  logic     [     11:0]            awaddr;
-  logic     [      2:0]            awprot;
-  logic                            wvalid;
-  logic                            wready;
-  logic     [     31:0]            wdata;
-  logic     [      3:0]            wstrb;
-  logic                            bvalid;
-  logic                            bready;
-  logic     [      1:0]            bresp;
-  logic                            arvalid;
-  logic                            arready;
-  logic     [     11:0]            araddr;
-  logic     [      2:0]            arprot;
-  logic                            rvalid;
-  logic                            rready;
-  logic     [     31:0]            rdata;
-  logic     [      1:0]            rresp;
-  logic                            irq;
-  plan_t                           plan;
-  logic     [NCHAN-1:0]            mask;
-  fe_cfg_t                         fe_cfg;
-  logic                            plan_pending;
-  logic                            plan_active;
-  logic                            plan_taken;
-  logic                            plan_done;
-  coef_t                           coef_rd_data;
   fe_ev_t   [BEAMS-1:0]            fe_ev;
-  pkt_ev_t                         pkt_ev;
   clus_ev_t [BEAMS-1:0]            clus_ev;
   logic     [BEAMS-1:0][NCHAN-1:0] dead;
   logic     [BEAMS-1:0][NCHAN-1:0] sk_flags;
-  logic     [BEAMS-1:0]            storm;
-  logic     [BEAMS-1:0]            blank;
 
-  igz_regs #(
-      .NCHAN  (NCHAN),
-      .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
-  ) dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awprot (awprot),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .o_axil_bresp  (bresp),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .i_axil_araddr (araddr),
-      .i_axil_arprot (arprot),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_irq         (irq),
-      .o_plan        (plan),
-      .o_mask        (mask),
-      .o_fe_cfg      (fe_cfg),
-      .o_plan_pending(plan_pending),
-      .o_plan_active (plan_active),
-      .i_plan_taken  (plan_taken),
-      .i_plan_done   (plan_done),
-      .i_coef_rd_en  (1'b0),
-      .i_coef_rd_addr('0),
-      .o_coef_rd_data(coef_rd_data),
-      .i_fe_ev       (fe_ev),
-      .i_pkt_ev      (pkt_ev),
-      .i_norm_ev     ('0),
-      .i_rfi_ev      ('0),
-      .i_dd_ev       ('0),
-      .i_snr_ev      ('0),
-      .i_clus_ev     (clus_ev),
-      .i_dead        (dead),
-      .i_sk_flags    (sk_flags),
-      .i_storm       (storm),
-      .i_blank       (blank)
-  );
+  `include "regs_bench.svh"
 
-  igz_tb_axil_master u_axil (
-      .i_clk    (i_clk),
-      .o_awvalid(awvalid),
-      .i_awready(awready),
-      .o_awaddr (awaddr),
-      .o_awprot (awprot),
-      .o_wvalid (wvalid),
-      .i_wready (wready),
-      .o_wdata  (wdata),
-      .o_wstrb  (wstrb),
-      .i_bvalid (bvalid),
-      .o_bready (bready),
-      .i_bresp  (bresp),
-      .o_arvalid(arvalid),
-      .i_arready(arready),
-      .o_araddr (araddr),
-      .o_arprot (arprot),
-      .i_rvalid (rvalid),
-      .o_rready (rready),
-      .i_rdata  (rdata),
-      .i_rresp  (rresp)
-  );
+  // The COEF port and the events of norm, rfi, dd and snr stay idle
+  assign coef_rd_en   = 1'b0;
+  assign coef_rd_addr = '0;
+  assign norm_ev      = '0;
+  assign rfi_ev       = '0;
+  assign dd_ev        = '0;
+  assign snr_ev       = '0;
 
   // ==========================================================================
-  // CHECKING AND ACCESS
+  // ACCESS
   // ==========================================================================
-  int    errors = 0;
-  string test_name = "";
-
-  assign o_errors = errors;
-
-  function automatic void fail(string msg);
-    errors++;
-    $display("ERROR: [BEAMS=4] %s: %s (cycle %0d)", test_name, msg, u_axil.cycle);
-  endfunction
-
-  function automatic void check32(string what, logic [31:0] got, logic [31:0] exp);
-    if (got !== exp) fail($sformatf("%s: got 0x%08x, expected 0x%08x", what, got, exp));
-  endfunction
-
-  task automatic tick(int n = 1);
-    repeat (n) @(negedge i_clk);
-  endtask
-
-  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
-                    input logic [1:0] exp_resp = OKAY, input logic [3:0] strb = 4'hF);
-    logic [1:0] resp;
-    u_axil.write_skew(addr, data, strb, 0, resp);
-    if (resp !== exp_resp) begin
-      fail($sformatf("write 0x%03x: response %0d, expected %0d", addr, resp, exp_resp));
-    end
-  endtask
-
-  task automatic rd_resp(input logic [11:0] addr, output logic [31:0] data,
-                         input logic [1:0] exp_resp = OKAY);
-    logic [1:0] resp;
-    u_axil.read(addr, data, resp);
-    if (resp !== exp_resp) begin
-      fail($sformatf("read 0x%03x: response %0d, expected %0d", addr, resp, exp_resp));
-    end
-  endtask
-
-  task automatic rd_check(input logic [11:0] addr, input logic [31:0] exp, input string what);
-    logic [31:0] data;
-    rd_resp(addr, data);
-    check32($sformatf("read 0x%03x %s", addr, what), data, exp);
-  endtask
-
   function automatic logic [11:0] beam_cnt_addr(int beam, int index);
     return A_BEAM_CNT + 12'(128 * beam + 4 * index);
   endfunction
@@ -440,14 +276,7 @@ module tb_regs_beams
   task automatic write_plan(int dm0, int ndm);
     wr(A_NDM, 32'(ndm));
     wr(A_DM0, 32'(dm0));
-    wr(A_DECIM, 32'd1);
-    wr(A_NORM, 32'h3000_0006);
-    wr(A_SK, 32'h0000_0008);
-    wr(A_SK_BOUNDS, 32'hFFFF_0000);
-    wr(A_CLUS, 32'h0004_0008);
-    wr(A_SPAN, 32'd256);
-    wr(A_STORM, 32'h0004_0040);
-    wr(A_SNR, 32'h0604_0800);
+    for (int word = 0; word < NPLAN_WORDS; word++) wr(PLAN_ADDR[word], PLAN_DATA[word]);
   endtask
 
   task automatic apply_expect(logic [3:0] cause, string what);
