@@ -38,9 +38,8 @@ igz_clus #(
     .o_ev          (ev)
 );
 
-// Sink with random backpressure, held off for stall_left cycles or while
-// sink_hold is set. Neither draws a random ready, so the draws of the sink
-// stay those of the bench before the hold.
+// Sink with random backpressure. A stall window (stall_left) or a hold
+// (sink_hold) keeps ready low without drawing a random number.
 int     ready_pct;
 longint stall_left;
 bit     sink_hold;

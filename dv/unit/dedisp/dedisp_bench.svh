@@ -195,7 +195,8 @@ endtask
 // ==========================================================================
 // SNR READY
 // ==========================================================================
-// Called from an always block of the bench, after its sample source
+// A task, called from an always block that each bench places after its
+// sample source: the simulator seeds a process by its place in the module.
 int unsigned snr_ready_pct = 100;
 
 task automatic drive_snr_ready();

@@ -3,6 +3,7 @@
 // ==========================================================================
 // Each beam sends one spectrum per 6,144 cycles, the beams in turn, with
 // delays of at most FULL_LIMIT samples, so every batch is checked whole.
+// A bench includes this after its own processes, which keep their seeds so.
 logic                                     f_samp_valid;
 logic                                     f_samp_ready;
 samp_t                                    f_samp;
