@@ -13,7 +13,6 @@ module clus_beams_bench
   // SETTINGS
   // ==========================================================================
   localparam int BEAMS = 4;
-  localparam int SLOT = 16;  // cycles per DM in a sweep
   localparam int NDM = 32;  // trials per beam in the four-beam test build
   localparam longint COUNT_BASE = 48'h0567_0000_0000;
   localparam int QUIET_CYCLES = 400;  // batch ends of four beams can queue in the unit

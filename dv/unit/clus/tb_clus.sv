@@ -9,7 +9,6 @@ module tb_clus;
   localparam int BEAMS = 1;
   localparam int CLOCK_NS = 10;
   localparam longint CYCLE_LIMIT = 4_000_000;
-  localparam int SLOT = 16;  // cycles per DM in a sweep
   localparam longint COUNT_BASE = 48'h1234_0000_0000;
   localparam int QUIET_CYCLES = 100;
   localparam string FAIL_PREFIX = "";
