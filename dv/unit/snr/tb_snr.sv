@@ -36,14 +36,13 @@ module tb_snr;
   // ==========================================================================
   // STIMULUS
   // ==========================================================================
-
   task automatic add_pulse(int batch, int dm, int width_code);
     pulse_t p;
     p.beam = 0;
     p.t0 = batch * 4 + $urandom_range(3);
     p.width = 1 << width_code;
     p.dm = dm;
-    p.amp = 60 + $urandom_range(200) + 600 / p.width;
+    p.amp = PULSE_AMP + $urandom_range(200) + 600 / p.width;
     pulses.push_back(p);
   endtask
 

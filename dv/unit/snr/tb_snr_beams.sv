@@ -23,7 +23,6 @@ module tb_snr_beams
   // ==========================================================================
   // STIMULUS
   // ==========================================================================
-
   task automatic add_pulses(int beam, int count, int batches);
     add_random_pulses(beam, count, int'(beam_time(beam)) + 8, batches);
   endtask
