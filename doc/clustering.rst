@@ -342,6 +342,8 @@ has settled. The live table and queue are then exchanged in one cycle with the
 bank of the incoming beam, and the outgoing beam takes that bank. A parked
 beam costs about 6,100 flops (3,700 for the table, 2,400 for the queue) and no
 logic, far less than another table with its compare and merge trees.
+The table and the queue use the same bank unit, ``igz_clus_park``, which
+resets the control bits of a parked beam and holds its entries without reset.
 
 The plan switches once, at the first batch event of the new epoch, whatever
 its beam. The units upstream send every old-epoch sweep before the first

@@ -19,10 +19,8 @@ module igz_clus_release
     output logic  o_due,
     // BEAM CONTEXT
     input  logic  i_swap_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
     input  beam_t i_swap_beam,
     input  beam_t i_swap_bank    // bank that parks the incoming beam
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned ENTRIES = RELEASE_ENTRIES;
@@ -81,65 +79,33 @@ module igz_clus_release
 
   logic   swap;
   beam_t  beam_now;
+  slots_t save_slots;
   vec_t   load_valid;
   slots_t load_slots;
 
-  if (BEAMS > 1) begin : g_banks
-    localparam int unsigned BANKS = BEAMS - 1;
-
-    vec_t   bank_valid_r[BANKS];
-    slots_t bank_slots_r[BANKS];
-    slots_t save_slots;
-    beam_t  beam_r;
-
-    assign swap = i_swap_valid;
-    assign beam_now = beam_r;
-
-    always_comb begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        save_slots[i] = slot_r[i];
-      end
-      load_valid = bank_valid_r[0];
-      load_slots = bank_slots_r[0];
-      for (int k = 1; k < BANKS; k++) begin
-        if (i_swap_bank == beam_t'(k)) begin
-          load_valid = bank_valid_r[k];
-          load_slots = bank_slots_r[k];
-        end
-      end
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      save_slots[i] = slot_r[i];
     end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        beam_r <= '0;
-        for (int k = 0; k < BANKS; k++) begin
-          bank_valid_r[k] <= '0;
-        end
-      end else if (swap) begin
-        beam_r <= i_swap_beam;
-        for (int k = 0; k < BANKS; k++) begin
-          if (i_swap_bank == beam_t'(k)) begin
-            bank_valid_r[k] <= valid_r;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (swap) begin
-        for (int k = 0; k < BANKS; k++) begin
-          if (i_swap_bank == beam_t'(k)) begin
-            bank_slots_r[k] <= save_slots;
-          end
-        end
-      end
-    end
-  end else begin : g_single
-    assign swap = 1'b0;
-    assign beam_now = '0;
-    assign load_valid = '0;
-    assign load_slots = '0;
   end
+
+  igz_clus_park #(
+      .BEAMS (BEAMS),
+      .CTL_W ($bits(vec_t)),
+      .DATA_W($bits(slots_t))
+  ) u_park (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_swap_valid(i_swap_valid),
+      .i_swap_beam (i_swap_beam),
+      .i_swap_bank (i_swap_bank),
+      .i_save_ctl  (valid_r),
+      .i_save_data (save_slots),
+      .o_swap      (swap),
+      .o_beam      (beam_now),
+      .o_load_ctl  (load_valid),
+      .o_load_data (load_slots)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

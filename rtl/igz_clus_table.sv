@@ -19,10 +19,8 @@ module igz_clus_table
     output logic              o_idle,
     // BEAM CONTEXT
     input  logic              i_swap_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // one beam: no swap
     input  beam_t             i_swap_beam,
     input  beam_t             i_swap_bank,    // bank that parks the incoming beam
-    /* verilator lint_on UNUSEDSIGNAL */
     // CLOSED RECORDS
     output logic              o_close_valid,
     output rec_t              o_close_rec,
@@ -365,13 +363,12 @@ module igz_clus_table
   // BEAM CONTEXTS
   // ==========================================================================
   // At BEAMS > 1 the live table belongs to the beam being swept, and the other
-  // beams are parked in BEAMS - 1 flop banks. A swap exchanges the live table
-  // with the bank of the incoming beam in one cycle, while the table is idle,
-  // and the outgoing beam is parked in that bank (the clusterer keeps the map).
-  // Banks that only load and hold cost about 3,700 flops each and no logic,
-  // where a table per beam would repeat the compare, merge and earliest-first
-  // trees that make up most of the unit's cells. The live table also keeps
-  // the single-beam paths at 96 MHz, with one more mux on its load input.
+  // beams are parked in BEAMS - 1 flop banks, exchanged while the table is
+  // idle. Banks that only load and hold cost about 3,700 flops each and no
+  // logic, where a table per beam would repeat the compare, merge and
+  // earliest-first trees that make up most of the unit's cells. The live table
+  // also keeps the single-beam paths at 96 MHz, with one more mux on its load
+  // input.
   typedef struct packed {
     vec_t valid;
     vec_t fired;
@@ -389,72 +386,41 @@ module igz_clus_table
 
   logic      swap;
   beam_t     beam_now;
+  ctx_ctl_t  save_ctl;
+  ctx_data_t save_data;
   ctx_ctl_t  load_ctl;
   ctx_data_t load_data;
 
-  if (BEAMS > 1) begin : g_banks
-    localparam int unsigned BANKS = BEAMS - 1;
+  assign save_ctl = '{valid: valid_r, fired: fired_r, older: older_r};
 
-    ctx_ctl_t  bank_ctl_r [BANKS];
-    ctx_data_t bank_data_r[BANKS];
-    ctx_ctl_t  save_ctl;
-    ctx_data_t save_data;
-    beam_t     beam_r;
-
-    assign swap = i_swap_valid;
-    assign beam_now = beam_r;
-    assign save_ctl = '{valid: valid_r, fired: fired_r, older: older_r};
-
-    always_comb begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        save_data.first[i] = first_r[i];
-        save_data.last[i]  = last_r[i];
-        save_data.dm_lo[i] = dm_lo_r[i];
-        save_data.dm_hi[i] = dm_hi_r[i];
-        save_data.size[i]  = size_r[i];
-        save_data.best[i]  = best_r[i];
-      end
-      load_ctl  = bank_ctl_r[0];
-      load_data = bank_data_r[0];
-      for (int k = 1; k < BANKS; k++) begin
-        if (i_swap_bank == beam_t'(k)) begin
-          load_ctl  = bank_ctl_r[k];
-          load_data = bank_data_r[k];
-        end
-      end
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      save_data.first[i] = first_r[i];
+      save_data.last[i]  = last_r[i];
+      save_data.dm_lo[i] = dm_lo_r[i];
+      save_data.dm_hi[i] = dm_hi_r[i];
+      save_data.size[i]  = size_r[i];
+      save_data.best[i]  = best_r[i];
     end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        beam_r <= '0;
-        for (int k = 0; k < BANKS; k++) begin
-          bank_ctl_r[k] <= '0;
-        end
-      end else if (swap) begin
-        beam_r <= i_swap_beam;
-        for (int k = 0; k < BANKS; k++) begin
-          if (i_swap_bank == beam_t'(k)) begin
-            bank_ctl_r[k] <= save_ctl;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (swap) begin
-        for (int k = 0; k < BANKS; k++) begin
-          if (i_swap_bank == beam_t'(k)) begin
-            bank_data_r[k] <= save_data;
-          end
-        end
-      end
-    end
-  end else begin : g_single
-    assign swap = 1'b0;
-    assign beam_now = '0;
-    assign load_ctl = '0;
-    assign load_data = '0;
   end
+
+  igz_clus_park #(
+      .BEAMS (BEAMS),
+      .CTL_W ($bits(ctx_ctl_t)),
+      .DATA_W($bits(ctx_data_t))
+  ) u_park (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_swap_valid(i_swap_valid),
+      .i_swap_beam (i_swap_beam),
+      .i_swap_bank (i_swap_bank),
+      .i_save_ctl  (save_ctl),
+      .i_save_data (save_data),
+      .o_swap      (swap),
+      .o_beam      (beam_now),
+      .o_load_ctl  (load_ctl),
+      .o_load_data (load_data)
+  );
 
   // ==========================================================================
   // CONTROL

@@ -37,6 +37,7 @@ rtl/igz_snr_out.sv
 rtl/igz_snr_plan.sv
 rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
+rtl/igz_clus_park.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv
 rtl/igz_clus_cand.sv

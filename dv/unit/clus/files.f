@@ -2,6 +2,7 @@ rtl/igz_pkg.sv
 rtl/igz_ram_2p.sv
 rtl/igz_fifo.sv
 rtl/igz_skid.sv
+rtl/igz_clus_park.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv
 rtl/igz_clus_cand.sv
