@@ -393,6 +393,12 @@ beam) is fed one spectrum per beam every 6,144 cycles, the beams in turn,
 with delays of at most 12 samples. It measures the sweep length and the
 occupancy over 16 sweeps, and its output is checked the same way.
 
+An assertion in ``igz_dbuf`` checks the old-epoch rule at one and at four
+beams, in every bench that contains the unit. Once a sweep has started, no
+batch of an older plan than that sweep's may be staged in any beam, then or
+later. The assertion numbers the plans by the flips of ``epoch`` in the
+sample stream, so the one-bit epoch stays unambiguous over several switches.
+
 .. list-table::
    :header-rows: 1
 

@@ -712,6 +712,77 @@ module igz_dbuf
   a_sweep_start_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_start |-> o_staged);
 
+  // Old-epoch batches first. Each flip of the epoch in the sample stream
+  // starts a plan generation, and a batch belongs to the generation of the
+  // epoch it carries when staged. Once a sweep has started, no batch of an
+  // earlier generation than the latest sweep's may be or become staged, in
+  // any beam.
+  int   stream_gen_r;  // plan generations seen in the samples
+  logic stream_epoch_r;
+  logic stream_seen_r;
+  int   slot_gen_r     [BEAMS][SLOTS];
+  int   sweep_gen_r;
+  logic swept_r;
+  int   offer_gen;
+  int   floor_gen;
+  logic old_staged;
+
+  if (BEAMS > 1) begin : g_offer_beam
+    bidx_t offer_beam;
+
+    assign offer_beam = bidx_t'(o_stage_tags.beam);
+    assign offer_gen  = slot_gen_r[offer_beam][head_slot_r[offer_beam]];
+  end else begin : g_offer_one
+    assign offer_gen = slot_gen_r[0][head_slot_r[0]];
+  end
+
+  assign floor_gen = i_sweep_start ? offer_gen : sweep_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_gen_r   <= 0;
+      stream_epoch_r <= 1'b0;
+      stream_seen_r  <= 1'b0;
+      sweep_gen_r    <= 0;
+      swept_r        <= 1'b0;
+    end else begin
+      if (take && (chan_r == '0)) begin
+        stream_epoch_r <= i_samp.epoch;
+        stream_seen_r  <= 1'b1;
+        if (stream_seen_r && (i_samp.epoch != stream_epoch_r)) begin
+          stream_gen_r <= stream_gen_r + 1;
+        end
+      end
+      if (i_sweep_start) begin
+        sweep_gen_r <= offer_gen;
+        swept_r     <= 1'b1;
+      end
+    end
+  end
+
+  // The tag epoch of a staged batch is either the stream's or the one before
+  always_ff @(posedge i_clk) begin
+    if (batch_end) begin
+      slot_gen_r[in_beam][in_slot] <= (tags_r[in_beam][in_slot].epoch == stream_epoch_r) ?
+          stream_gen_r : stream_gen_r - 1;
+    end
+  end
+
+  always_comb begin
+    old_staged = 1'b0;
+    for (int b = 0; b < BEAMS; b++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (staged_r[b][s] && (slot_gen_r[b][s] < floor_gen)) begin
+          old_staged = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_old_epoch_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_sweep_start || swept_r) |-> !old_staged)
+  else $error("igz_dbuf: a batch of an older epoch is staged after a newer epoch's sweep started");
+
   a_samp_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_samp_valid));
 
