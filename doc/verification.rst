@@ -1468,6 +1468,14 @@ four beams (``srx``, ``prx_beams``, ``norm4``, ``dedisp``, ``clus``, ``snr``,
 lines the four-beam changes moved or removed were moved with them, and the
 comment block of the table names those that now change a different line.
 
+Row 49 was chosen by hand, not drawn, for the rule that every old-epoch
+batch of every beam is swept before the first new-epoch one. It makes the
+sweep choice of ``igz_dbuf`` ignore the epoch. The ``dedisp`` bench catches
+it by its model of the choice and by the old-epoch assertion of
+``igz_dbuf``. The four-beam top-level row ``fb_plan_switch`` passes with
+this fault (seed 1), because no sweep is chosen there while batches of both
+epochs wait in different beams. Row 49 is not in the outcomes below.
+
 ``make mutants`` (seed 1, two jobs, 3 minutes 42 seconds on a shared
 machine) gave these outcomes for the 46 rows of the table:
 
