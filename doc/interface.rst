@@ -465,6 +465,27 @@ further fill is made while they arrive, and the next number in sequence is
 accepted as ``E``. Only numbers filled by their deadline are lost, however
 long the pause, because the late rule reaches back over every fill of the
 run (``E - R``).
+
+``R`` is cleared by the decision that sends a packet as data, so a fill that
+sends held numbers along leaves it at zero. It stops at 8,191 and keeps its
+value while the hold timeout is off. The restart is an interval of
+``FE_PERIOD + FE_TIMEOUT`` that starts in the packet's cycle and takes the
+settings as any such interval does (see below). An interval runs from the
+cycle after its start up to the cycle in which it ends, so a late packet in
+the cycle in which the last interval of the chain starts changes nothing. A
+late packet also restarts the interval when the deadline of ``E`` has passed
+and its fill waits, at the fill limit or otherwise. No fill is then made for
+the old deadline, and ``E`` is not overdue again for a resynchronization run
+until the new deadline has passed.
+
+A valid packet whose last beat comes in the cycle of a fill's deadline or in
+the two cycles after it is handled before that fill, with the ``R`` from
+before it. If the packet neither moves ``E`` nor restarts the interval, the
+fill is made in the cycle after its last beat. A fill also waits until the
+numbers sent by the last decision have all left, one per cycle, which can
+delay it only where that decision sent more than ``FE_PERIOD + FE_TIMEOUT``
+numbers.
+
 The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
 stopped at its limit, the next packet that arrives as ``E`` is due at its
@@ -495,6 +516,15 @@ bound of ``W + 8`` decimated periods allows about ``3.2`` decimated periods
 of hold at ``DECIM = 1`` (enough for a packet displaced by two positions) and
 about ``1.4`` at ``DECIM = 8`` (enough for the whole window). Deeper reordering
 at low ``DECIM`` is handled as loss.
+
+A late packet that comes while the last interval of ``E`` runs, or while its
+fill waits, moves the deadline of ``E`` to ``FE_PERIOD + FE_TIMEOUT`` after
+it, which is at most ``FE_PERIOD + FE_TIMEOUT`` plus two cycles later than
+before. When the late packets are the source's own numbers after a pause,
+this puts the deadlines back in step with the source, and the bound holds from
+their arrival. A late duplicate or a delayed old packet within the late range
+lengthens the hold of ``E`` by up to that much each time it comes, and the
+budget does not cover this.
 
 Candidate output
 ----------------
@@ -1193,7 +1223,9 @@ so up to about 2.7 periods go to the sweep and its queue. This leaves less
 room for a spectrum held or lost in the pulse's batch than with one beam: the
 host keeps ``FE_TIMEOUT`` within 2.17 decimated periods at ``DECIM = 1`` and
 within 1.27 at ``DECIM = 8`` (still two positions of packet reordering at
-``DECIM = 1`` and the whole window at ``DECIM = 8``).
+``DECIM = 1`` and the whole window at ``DECIM = 8``). A late duplicate or a
+delayed old packet of a beam lengthens the hold of that beam's ``E`` as with
+one beam (see *Packet input*).
 
 Rates. Each beam may deliver one spectrum every ``6144 / DECIM`` cycles at
 the full build, as the single beam may. Normalization takes two channels per
