@@ -519,4 +519,40 @@ package igz_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // ==========================================================================
+  // SEQUENCE NUMBER ARITHMETIC
+  // ==========================================================================
+  // Wide increments take their carries from flags of all-ones groups of
+  // LOW_W bits, which the caller registers a cycle ahead. Synthesis turns a
+  // plain 48-bit increment into a ripple chain that misses the clock.
+  /* verilator lint_off DECLFILENAME */  // a class of functions in the package
+  virtual class seq_ops #(
+      parameter int unsigned W = COUNT_W,
+      parameter int unsigned LOW_W = 8
+  );
+    localparam int unsigned GROUPS = (W + LOW_W - 1) / LOW_W;
+
+    static function automatic logic [GROUPS-1:0] group_ones(logic [W-1:0] value);
+      group_ones = '1;
+      for (int unsigned i = 0; i < W; i++) begin
+        if (value[i] == 1'b0) group_ones[i/LOW_W] = 1'b0;
+      end
+    endfunction
+
+    static function automatic logic [W-1:0] increment(logic [W-1:0] value, logic [GROUPS-1:0] ones);
+      logic carry;
+      for (int unsigned i = 0; i < W; i++) begin
+        carry = 1'b1;
+        for (int unsigned group = 0; group < i / LOW_W; group++) begin
+          carry = carry & ones[group];
+        end
+        for (int unsigned j = (i / LOW_W) * LOW_W; j < i; j++) begin
+          carry = carry & value[j];
+        end
+        increment[i] = value[i] ^ carry;
+      end
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
 endpackage

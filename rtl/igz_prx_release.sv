@@ -56,28 +56,6 @@ module igz_prx_release
   typedef logic [FILLS_W-1:0] fills_t;
   typedef logic [63:0] word_t;
 
-  // Carry-select increment, as in igz_prx_seq
-  function automatic seq_groups_t seq_group_ones(seq_t value);
-    seq_group_ones = '1;
-    for (int unsigned i = 0; i < SEQ_W; i++) begin
-      if (value[i] == 1'b0) seq_group_ones[i/SEQ_LOW_W] = 1'b0;
-    end
-  endfunction
-
-  function automatic seq_t seq_increment(seq_t value, seq_groups_t group_ones);
-    logic carry;
-    for (int unsigned i = 0; i < SEQ_W; i++) begin
-      carry = 1'b1;
-      for (int unsigned group = 0; group < i / SEQ_LOW_W; group++) begin
-        carry = carry & group_ones[group];
-      end
-      for (int unsigned j = (i / SEQ_LOW_W) * SEQ_LOW_W; j < i; j++) begin
-        carry = carry & value[j];
-      end
-      seq_increment[i] = value[i] ^ carry;
-    end
-  endfunction
-
   // ==========================================================================
   // STATE
   // ==========================================================================
@@ -307,9 +285,9 @@ module igz_prx_release
       cur_resync_r <= emit_resync;
       cur_count_r <= emit_count;
       cur_slot_r <= emit_slot;
-      cur_group_ones_r <= seq_group_ones(emit_count);
+      cur_group_ones_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(emit_count);
     end
-    out_next_r <= seq_increment(cur_count_r, cur_group_ones_r);
+    out_next_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::increment(cur_count_r, cur_group_ones_r);
     if (out_load && emit) begin
       out_spec_r.power  <= emit_fill ? '0 : emit_word[BYTES_PER_WORD*emit_ch[2:0]+:POWER_W];
       out_spec_r.first  <= (emit_ch == '0);
@@ -340,7 +318,7 @@ module igz_prx_release
   logic fetch_ok;
   logic out_started_r;
 
-  assign cur_ones = seq_group_ones(cur_count_r);
+  assign cur_ones = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(cur_count_r);
 
   always_comb begin
     slot_queued = '0;

@@ -59,31 +59,6 @@ module igz_prx_seq
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LINE_W-1:0] line_idx_t;
 
-  // Wide increments take their carries from flags of all-ones groups, which
-  // are registered a cycle ahead. Synthesis turns a plain 48-bit increment
-  // into a ripple chain that misses the clock. igz_prx_release carries the
-  // same two functions.
-  function automatic seq_groups_t seq_group_ones(seq_t value);
-    seq_group_ones = '1;
-    for (int unsigned i = 0; i < SEQ_W; i++) begin
-      if (value[i] == 1'b0) seq_group_ones[i/SEQ_LOW_W] = 1'b0;
-    end
-  endfunction
-
-  function automatic seq_t seq_increment(seq_t value, seq_groups_t group_ones);
-    logic carry;
-    for (int unsigned i = 0; i < SEQ_W; i++) begin
-      carry = 1'b1;
-      for (int unsigned group = 0; group < i / SEQ_LOW_W; group++) begin
-        carry = carry & group_ones[group];
-      end
-      for (int unsigned j = (i / SEQ_LOW_W) * SEQ_LOW_W; j < i; j++) begin
-        carry = carry & value[j];
-      end
-      seq_increment[i] = value[i] ^ carry;
-    end
-  endfunction
-
   // ==========================================================================
   // STATE
   // ==========================================================================
@@ -174,10 +149,10 @@ module igz_prx_seq
   seq_high_t e_high_up;
   seq_high_t e_high_down;
 
-  assign e_high_wide_up = seq_increment(
+  assign e_high_wide_up = seq_ops#(SEQ_W, SEQ_LOW_W)::increment(
       {e_r[SEQ_W-1:SEQ_LOW_W], seq_low_t'('1)}, {e_group_ones_r[SEQ_GROUPS-1:1], 1'b1}
   );
-  assign e_high_wide_down = seq_increment(
+  assign e_high_wide_down = seq_ops#(SEQ_W, SEQ_LOW_W)::increment(
       {~e_r[SEQ_W-1:SEQ_LOW_W], seq_low_t'('1)}, {e_group_zeros_r[SEQ_GROUPS-1:1], 1'b1}
   );
   assign e_high_up = e_high_wide_up[SEQ_W-1:SEQ_LOW_W];
@@ -194,7 +169,7 @@ module igz_prx_seq
       (st1_high == e_r[SEQ_W-1:SEQ_LOW_W]);
   assign st1_high_ones = st1_borrow ? (st1_high == e_r[SEQ_W-1:SEQ_LOW_W]) :
       (st1_high == e_high_down);
-  assign st1_seq_next = seq_increment(st1_seq_r, st1_group_ones_r);
+  assign st1_seq_next = seq_ops#(SEQ_W, SEQ_LOW_W)::increment(st1_seq_r, st1_group_ones_r);
 
   // ==========================================================================
   // HOLD TIMEOUT
@@ -490,7 +465,7 @@ module igz_prx_seq
     st1_claimed_r <= i_done_claimed;
     st1_slot_r <= i_claim_slot;
     st1_seq_r <= i_done_seq[SEQ_W-1:0];
-    st1_group_ones_r <= seq_group_ones(i_done_seq[SEQ_W-1:0]);
+    st1_group_ones_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(i_done_seq[SEQ_W-1:0]);
 
     st2_ok_r <= st1_ok_r;
     st2_claimed_r <= st1_claimed_r;
@@ -503,8 +478,8 @@ module igz_prx_seq
     st2_run_hit_r <= run_valid_r && (st1_seq_r == run_next_r);
 
     e_r <= e_nxt;
-    e_group_ones_r <= seq_group_ones(e_now);
-    e_group_zeros_r <= seq_group_ones(~e_now);
+    e_group_ones_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(e_now);
+    e_group_zeros_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(~e_now);
     run_next_r <= run_next_nxt;
     if (take) begin
       line_slot_r[place_idx] <= st2_slot_r;
@@ -544,9 +519,9 @@ module igz_prx_seq
   logic [7:0] resync_age_r;  // cycles since the last resynchronization
 
   assign pending  = e_idx_r - r_idx_r;
-  assign e_ones   = seq_group_ones(e_r);
-  assign e_zeros  = seq_group_ones(~e_r);
-  assign st1_ones = seq_group_ones(st1_seq_r);
+  assign e_ones   = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(e_r);
+  assign e_zeros  = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(~e_r);
+  assign st1_ones = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(st1_seq_r);
 
   always_comb begin
     for (int unsigned j = 0; j < WINDOW; j++) begin
