@@ -13,6 +13,7 @@ rtl/igz_regs_shadow.sv
 rtl/igz_regs.sv
 rtl/igz_prx_parse.sv
 rtl/igz_fill_limit.sv
+rtl/igz_prx_settings.sv
 rtl/igz_prx_slots.sv
 rtl/igz_prx_deadline.sv
 rtl/igz_prx_seq.sv

@@ -123,6 +123,24 @@ package igz_pkg;
     logic [15:0] dst_port;
   } fe_cfg_t;
 
+  // Hold-timeout settings of the packet windows, registered once for all beams
+  localparam int unsigned HOLD_TIMER_W = 25;
+  localparam int unsigned HOLD_GAP_W = 4;
+  localparam int unsigned HOLD_RUN_LEN_W = 5;
+
+  typedef struct packed {
+    logic [HOLD_TIMER_W-1:0]   top;               // FE_PERIOD + FE_TIMEOUT
+    logic [HOLD_TIMER_W-1:0]   top_less;          // FE_PERIOD + FE_TIMEOUT - 1
+    logic [HOLD_TIMER_W-1:0]   period_less;       // FE_PERIOD - 1
+    logic                      top_zero;
+    logic                      top_less_zero;
+    logic                      period_less_zero;
+    logic                      on;                // FE_PERIOD nonzero, in step with the sums
+    logic                      was_on;            // the same, a cycle later
+    logic [HOLD_GAP_W-1:0]     gap_max;           // GAP_FILL_MAX within the window's limit
+    logic [HOLD_RUN_LEN_W-1:0] run_needed;        // RESYNC_RUN, zero read as one
+  } prx_cfg_t;
+
   // ==========================================================================
   // UNIT INTERFACES
   // ==========================================================================

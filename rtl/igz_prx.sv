@@ -85,6 +85,15 @@ module igz_prx
 
   // REORDER WINDOW
   if (BEAMS == 1) begin : g_one_beam
+    prx_cfg_t win_cfg;
+
+    igz_prx_settings u_settings (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_fe_cfg(i_fe_cfg),
+        .o_cfg   (win_cfg)
+    );
+
     igz_prx_win #(
         .NCHAN(NCHAN),
         .SLOTS(SLOTS)
@@ -101,7 +110,7 @@ module igz_prx
         .i_done_ok     (done_ok),
         .i_done_claimed(done_claimed),
         .i_done_seq    (done_seq),
-        .i_fe_cfg      (i_fe_cfg),
+        .i_cfg         (win_cfg),
         .i_plan        (i_plan),
         .i_plan_active (i_plan_active),
         .i_trig_pending(i_trig_pending[0]),

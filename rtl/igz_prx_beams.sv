@@ -54,6 +54,20 @@ module igz_prx_beams
   fe_ev_t [BEAMS-1:0] win_ev;
   logic   [BEAMS-1:0] full;
   logic   [BEAMS-1:0] grant_r;  // the beam starts its spectrum this cycle
+  prx_cfg_t           win_cfg;
+
+  // ==========================================================================
+  // SETTINGS
+  // ==========================================================================
+  // One set of registers serves every window, as all beams share the settings
+  igz_prx_settings #(
+      .GAP_LIMIT(GAP_LIMIT)
+  ) u_settings (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_fe_cfg(i_fe_cfg),
+      .o_cfg   (win_cfg)
+  );
 
   // ==========================================================================
   // WINDOWS
@@ -91,7 +105,7 @@ module igz_prx_beams
         .i_done_ok     (i_done_ok),
         .i_done_claimed(i_done_claimed),
         .i_done_seq    (i_done_seq),
-        .i_fe_cfg      (i_fe_cfg),
+        .i_cfg         (win_cfg),
         .i_plan        (i_plan),
         .i_plan_active (i_plan_active),
         .i_trig_pending(i_trig_pending[b]),

@@ -8,35 +8,35 @@ module igz_prx_seq
     parameter  int unsigned SEQ_W     = COUNT_W,         // narrower only in the proof
     localparam int unsigned SLOT_W    = $clog2(SLOTS)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // PARSER
-    input  logic                 i_done,
-    input  logic                 i_done_ok,
-    input  logic                 i_done_claimed,
+    input  logic                  i_done,
+    input  logic                  i_done_ok,
+    input  logic                  i_done_claimed,
     /* verilator lint_off UNUSEDSIGNAL */  // the proof keeps only the low bits
-    input  count_t               i_done_seq,
+    input  count_t                i_done_seq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [SLOT_W-1:0] i_claim_slot,
+    input  logic     [SLOT_W-1:0] i_claim_slot,
     // SETTINGS
-    input  fe_cfg_t              i_fe_cfg,
-    input  plan_t                i_plan,
-    input  logic                 i_plan_active,
-    input  logic                 i_trig_pending,
+    input  prx_cfg_t              i_cfg,           // part read here, all by the hold timeout
+    input  plan_t                 i_plan,
+    input  logic                  i_plan_active,
+    input  logic                  i_trig_pending,
     // SLOTS
-    output logic                 o_drop,          // the decided packet's slot is freed
-    output logic    [SLOT_W-1:0] o_drop_slot,
+    output logic                  o_drop,          // the decided packet's slot is freed
+    output logic     [SLOT_W-1:0] o_drop_slot,
     // RELEASE QUEUE
-    output logic                 o_drain,
-    output logic                 o_drain_held,
-    output logic    [SLOT_W-1:0] o_drain_slot,
-    input  logic                 i_fills_full,
-    input  logic    [SLOT_W-1:0] i_head_slot,
-    output logic    [ SEQ_W-1:0] o_head_count,
-    output logic                 o_head_resync,
+    output logic                  o_drain,
+    output logic                  o_drain_held,
+    output logic     [SLOT_W-1:0] o_drain_slot,
+    input  logic                  i_fills_full,
+    input  logic     [SLOT_W-1:0] i_head_slot,
+    output logic     [ SEQ_W-1:0] o_head_count,
+    output logic                  o_head_resync,
     // EVENTS
-    output fe_ev_t               o_fe_ev,
-    output logic                 o_pkt_full
+    output fe_ev_t                o_fe_ev,
+    output logic                  o_pkt_full
 );
 
   localparam int unsigned WIN_W = $clog2(WINDOW);
@@ -45,8 +45,7 @@ module igz_prx_seq
   localparam int unsigned STEP_W = $clog2(REACH + 1);  // numbers released by one decision
   localparam int unsigned LINE = 2 ** $clog2(2 * WINDOW + GAP_LIMIT + 1);
   localparam int unsigned LINE_W = $clog2(LINE);
-  localparam int unsigned GAP_W = 4;
-  localparam int unsigned RUN_LEN_W = 5;
+  localparam int unsigned RUN_LEN_W = HOLD_RUN_LEN_W;
   localparam int unsigned PKT_SPACING = (GAP_LIMIT + 1 > WINDOW) ? GAP_LIMIT + 1 : WINDOW;
   localparam int unsigned SEQ_LOW_W = (SEQ_W >= 16) ? 8 : SEQ_W - 2;  // carry-select split
   localparam int unsigned SEQ_HIGH_W = SEQ_W - SEQ_LOW_W;
@@ -62,10 +61,6 @@ module igz_prx_seq
   // ==========================================================================
   // STATE
   // ==========================================================================
-  // Settings, registered so that they stay off the decision paths
-  logic [GAP_W-1:0] gap_max_r;
-  logic [RUN_LEN_W-1:0] run_needed_r;
-
   // Number and resynchronization of the packet in each slot
   seq_t slot_count_r[SLOTS];
   logic [SLOTS-1:0] slot_resync_r;
@@ -215,12 +210,12 @@ module igz_prx_seq
       (st2_behind_r || (st2_near_r && pos_in_window && ahead[st2_pos_r]));
   assign cls_hold = st2_pkt && e_valid_r && st2_near_r && pos_in_window && !ahead[st2_pos_r];
   assign cls_slide = st2_pkt && e_valid_r && st2_near_r && !pos_in_window &&
-      (32'(st2_pos_r) - (WINDOW - 1) <= 32'(gap_max_r));
+      (32'(st2_pos_r) - (WINDOW - 1) <= 32'(i_cfg.gap_max));
   assign cls_other = st2_pkt && e_valid_r && !cls_late && !cls_hold && !cls_slide;
 
   assign run_len_ext = (run_len_r == '1) ? run_len_r : run_len_r + 1'b1;
   assign run_extend = cls_other && st2_run_hit_r;
-  assign run_done = run_extend && (run_len_ext >= run_needed_r) && (!timeout_on || run_fill_r);
+  assign run_done = run_extend && (run_len_ext >= i_cfg.run_needed) && (!timeout_on || run_fill_r);
 
   assign wants_slot = cls_first || cls_hold || cls_slide || run_done;
   assign pkt_full = wants_slot && !st2_claimed_r;
@@ -320,11 +315,10 @@ module igz_prx_seq
   ) u_deadline (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_fe_cfg      (i_fe_cfg),
+      .i_cfg         (i_cfg),
       .i_plan        (i_plan),
       .i_plan_active (i_plan_active),
       .i_trig_pending(i_trig_pending),
-      .i_gap_max     (gap_max_r),
       .i_e_valid     (e_valid_r),
       .i_quiet       (quiet),
       .i_fills_full  (i_fills_full),
@@ -457,10 +451,6 @@ module igz_prx_seq
 
   // Numbers and settings, qualified by the control state above
   always_ff @(posedge i_clk) begin
-    gap_max_r <= (i_fe_cfg.gap_fill_max > GAP_W'(GAP_LIMIT)) ? GAP_W'(GAP_LIMIT) :
-        i_fe_cfg.gap_fill_max;
-    run_needed_r <= (i_fe_cfg.resync_run == '0) ? RUN_LEN_W'(1) : RUN_LEN_W'(i_fe_cfg.resync_run);
-
     st1_ok_r <= i_done_ok;
     st1_claimed_r <= i_done_claimed;
     st1_slot_r <= i_claim_slot;

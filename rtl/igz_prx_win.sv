@@ -27,7 +27,7 @@ module igz_prx_win
     input  logic                         i_done_claimed,
     input  count_t                       i_done_seq,
     // SETTINGS
-    input  fe_cfg_t                      i_fe_cfg,
+    input  prx_cfg_t                     i_cfg,
     input  plan_t                        i_plan,
     input  logic                         i_plan_active,
     input  logic                         i_trig_pending,
@@ -92,7 +92,7 @@ module igz_prx_win
       .i_done_claimed(i_done_claimed),
       .i_done_seq    (i_done_seq),
       .i_claim_slot  (claim_slot),
-      .i_fe_cfg      (i_fe_cfg),
+      .i_cfg         (i_cfg),
       .i_plan        (i_plan),
       .i_plan_active (i_plan_active),
       .i_trig_pending(i_trig_pending),

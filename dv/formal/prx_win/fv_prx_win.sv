@@ -100,6 +100,16 @@ module fv_prx_win
   spec_t  spec;
   fe_ev_t fe_ev;
   logic   pkt_full;
+  prx_cfg_t win_cfg;
+
+  igz_prx_settings #(
+      .GAP_LIMIT(GAP_LIMIT)
+  ) u_settings (
+      .i_clk   (i_clk),
+      .i_rst_n (rst_n),
+      .i_fe_cfg(fe_cfg),
+      .o_cfg   (win_cfg)
+  );
 
   igz_prx_win #(
       .NCHAN    (NCHAN),
@@ -120,7 +130,7 @@ module fv_prx_win
       .i_done_ok     (done_ok),
       .i_done_claimed(open_r),
       .i_done_seq    (count_t'(i_done_seq)),
-      .i_fe_cfg      (fe_cfg),
+      .i_cfg         (win_cfg),
       .i_plan        (plan),
       .i_plan_active (i_plan_active),
       .i_trig_pending(i_trig_pending),

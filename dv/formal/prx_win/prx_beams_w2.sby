@@ -6,13 +6,14 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS -G BEAMS=4 -G WINDOW=2 -G SEQ_W=6 --top fv_prx_beams igz_pkg.sv igz_ram_stub.sv igz_fill_limit.sv igz_prx_slots.sv igz_prx_deadline.sv igz_prx_seq.sv igz_prx_release.sv igz_prx_win.sv igz_prx_beams.sv fv_prx_beams.sv
+read_slang -D FORMAL -U SYNTHESIS -G BEAMS=4 -G WINDOW=2 -G SEQ_W=6 --top fv_prx_beams igz_pkg.sv igz_ram_stub.sv igz_fill_limit.sv igz_prx_settings.sv igz_prx_slots.sv igz_prx_deadline.sv igz_prx_seq.sv igz_prx_release.sv igz_prx_win.sv igz_prx_beams.sv fv_prx_beams.sv
 prep -top fv_prx_beams
 setundef -undriven -anyseq
 
 [files]
 rtl/igz_pkg.sv
 rtl/igz_fill_limit.sv
+rtl/igz_prx_settings.sv
 rtl/igz_prx_slots.sv
 rtl/igz_prx_deadline.sv
 rtl/igz_prx_seq.sv

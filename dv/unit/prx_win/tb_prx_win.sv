@@ -57,6 +57,14 @@ module tb_prx_win;
   spec_t                               spec;
   fe_ev_t                              fe_ev;
   logic                                pkt_full;
+  prx_cfg_t                            win_cfg;
+
+  igz_prx_settings u_settings (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_fe_cfg(fe_cfg),
+      .o_cfg   (win_cfg)
+  );
 
   igz_prx_win #(
       .NCHAN(NCHAN)
@@ -73,7 +81,7 @@ module tb_prx_win;
       .i_done_ok     (done_ok),
       .i_done_claimed(done_claimed),
       .i_done_seq    (done_seq),
-      .i_fe_cfg      (fe_cfg),
+      .i_cfg         (win_cfg),
       .i_plan        (plan),
       .i_plan_active (plan_active),
       .i_trig_pending(trig_pending),
