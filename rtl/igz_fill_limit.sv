@@ -4,22 +4,23 @@ module igz_fill_limit
 #(
     localparam int unsigned GAP_W = 4
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // SETTINGS
     /* verilator lint_off UNUSEDSIGNAL */  // shared struct, this unit reads two fields
-    input  plan_t             i_plan,
+    input  plan_t                  i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              i_plan_active,
-    input  logic              i_trig_pending,
-    input  logic  [GAP_W-1:0] i_gap_max,
+    input  logic                   i_plan_active,
+    input  logic                   i_trig_pending,
+    input  logic  [     GAP_W-1:0] i_gap_max,
     // FILLS
-    input  logic              i_clear,         // a spectrum was sent as data
-    input  logic              i_fill,          // a timeout fill was made
-    output logic              o_may_fill
+    input  logic                   i_clear,         // a spectrum was sent as data
+    input  logic                   i_fill,          // a timeout fill was made
+    output logic                   o_may_fill,
+    output logic  [FILL_RUN_W-1:0] o_run            // timeout fills since the last data spectrum
 );
 
-  localparam int unsigned WD_RUN_W = 13;  // timeout fills since the last data spectrum
+  localparam int unsigned WD_RUN_W = FILL_RUN_W;
   localparam int unsigned LIMIT_W = 13;
 
   logic [ LIMIT_W-1:0] limit_r;
@@ -41,6 +42,8 @@ module igz_fill_limit
       end
     end
   end
+
+  assign o_run = wd_run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

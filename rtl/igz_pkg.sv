@@ -123,6 +123,8 @@ package igz_pkg;
     logic [15:0] dst_port;
   } fe_cfg_t;
 
+  localparam int unsigned FILL_RUN_W = 13;  // timeout fills in a row, saturating
+
   // Hold-timeout settings of the packet windows, registered once for all beams
   localparam int unsigned HOLD_TIMER_W = 25;
   localparam int unsigned HOLD_GAP_W = 4;

@@ -2,7 +2,8 @@
 module igz_prx_deadline
   import igz_pkg::*;
 #(
-    parameter int unsigned STEP_W = 5  // numbers released by one decision
+    parameter  int unsigned STEP_W = 5,          // numbers released by one decision
+    localparam int unsigned RUN_W  = FILL_RUN_W
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -19,11 +20,13 @@ module igz_prx_deadline
     input  logic                  i_fills_full,
     input  logic                  i_rebase,        // E follows a packet sent now
     input  logic                  i_arrive,        // the packet numbered E arrives
+    input  logic                  i_late,          // a packet numbered below E is dropped
     input  logic     [STEP_W-1:0] i_step,          // numbers that leave the window
-    input  logic                  i_sent_data,     // a packet enters the release queue
+    input  logic                  i_sent_data,     // a decision or fill sends a packet as data
     output logic                  o_timeout_on,    // FE_PERIOD nonzero
     output logic                  o_expired,       // the deadline of E has passed
-    output logic                  o_fire           // timeout fill for E
+    output logic                  o_fire,          // timeout fill for E
+    output logic     [ RUN_W-1:0] o_run            // timeout fills since the last packet sent
 );
 
   localparam int unsigned TIMER_W = HOLD_TIMER_W;
@@ -49,7 +52,9 @@ module igz_prx_deadline
   assign expired = i_e_valid && i_cfg.on && i_cfg.was_on && timer_zero_r && (owed_r == '0);
   assign fire = expired && i_quiet && wd_may_fill && !i_fills_full;
 
-  // Fill limit, with wd_run cleared by every packet that enters the release queue
+  // Fill limit, with the run cleared by every decision that sends a packet as
+  // data. A fill that sends held numbers along leaves the run at zero, so it
+  // is passed on as a clear alone.
   igz_fill_limit u_fill_limit (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -58,8 +63,9 @@ module igz_prx_deadline
       .i_trig_pending(i_trig_pending),
       .i_gap_max     (i_cfg.gap_max),
       .i_clear       (i_sent_data),
-      .i_fill        (fire),
-      .o_may_fill    (wd_may_fill)
+      .i_fill        (fire && !i_sent_data),
+      .o_may_fill    (wd_may_fill),
+      .o_run         (o_run)
   );
 
   assign o_timeout_on = i_cfg.on;
@@ -74,6 +80,8 @@ module igz_prx_deadline
   // FE_PERIOD after the one before it. A fill is made only at a deadline, so
   // its successors count whole periods from there. The zero flag of the timer
   // is registered beside it to keep the 25-bit compare off the fill decision.
+  // A late packet restarts only the last interval of the chain, also once it
+  // has run out and its fill waits.
   always_comb begin
     timer_nxt = timer_r;
     timer_zero_nxt = timer_zero_r;
@@ -82,7 +90,7 @@ module igz_prx_deadline
       timer_nxt = i_cfg.top;
       timer_zero_nxt = i_cfg.top_zero;
       owed_nxt = '0;
-    end else if (i_rebase) begin
+    end else if (i_rebase || (i_late && (owed_r == '0))) begin
       timer_nxt = i_cfg.top_less;
       timer_zero_nxt = i_cfg.top_less_zero;
       owed_nxt = '0;
@@ -126,6 +134,38 @@ module igz_prx_deadline
   // One-expression forms, also taken by the formal proof
   a_timer_zero_fv :
   assert property (@(posedge i_clk) !i_rst_n || (timer_zero_r == (timer_r == '0)));
+
+  // A late packet never meets another event that moves the deadline, and it
+  // restarts the last interval of the chain as an arrival as E does
+  logic late_restart_r;  // checked a cycle later
+  logic late_kept_r;
+  logic [TIMER_W-1:0] top_less_past_r;
+  logic [TIMER_W-1:0] timer_past_r;
+  logic [STEP_W-1:0] owed_past_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_restart_r <= 1'b0;
+      late_kept_r <= 1'b0;
+    end else begin
+      late_restart_r <= i_late && (owed_r == '0) && !(i_cfg.on && !i_cfg.was_on);
+      late_kept_r <= i_late && (owed_r != '0) && !(i_cfg.on && !i_cfg.was_on);
+    end
+    top_less_past_r <= i_cfg.top_less;
+    timer_past_r <= timer_r;
+    owed_past_r <= owed_r;
+  end
+
+  a_late_alone_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !i_late ||
+      (!i_rebase && !i_arrive && !fire && !i_sent_data));
+  a_late_restart_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !late_restart_r ||
+      ((timer_r == top_less_past_r) && (owed_r == '0)));
+  a_late_kept_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !late_kept_r ||
+      ((timer_past_r != '0) ? ((timer_r == timer_past_r - 1'b1) && (owed_r == owed_past_r)) :
+                              (owed_r == owed_past_r - 1'b1)));
 `endif
 
 endmodule

@@ -50,6 +50,12 @@ module igz_prx_seq
   localparam int unsigned SEQ_LOW_W = (SEQ_W >= 16) ? 8 : SEQ_W - 2;  // carry-select split
   localparam int unsigned SEQ_HIGH_W = SEQ_W - SEQ_LOW_W;
   localparam int unsigned SEQ_GROUPS = (SEQ_W + SEQ_LOW_W - 1) / SEQ_LOW_W;
+  // The late reach of the fill run is compared over the low RUN_CMP_W bits of
+  // s - E, which hold every run at the full width and cut it to 2^RUN_CMP_W - 1
+  // at the proof's narrow numbers
+  localparam int unsigned RUN_CMP_GROUPS = (SEQ_W >= 16) ? 2 : 1;
+  localparam int unsigned RUN_CMP_W = RUN_CMP_GROUPS * SEQ_LOW_W;
+  localparam int unsigned RUN_W = FILL_RUN_W;
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [SEQ_LOW_W-1:0] seq_low_t;
@@ -82,6 +88,7 @@ module igz_prx_seq
   logic st2_behind_r;  // E - WINDOW <= s < E
   logic [POS_W-1:0] st2_pos_r;
   logic st2_run_hit_r;
+  logic st2_run_late_r;  // E - R <= s < E, R the fill run
 
   // Sequence state
   logic e_valid_r;
@@ -105,6 +112,7 @@ module igz_prx_seq
   logic [RUN_LEN_W-1:0] run_len_nxt;
   logic run_fill_r;  // a timeout fill was made since the run began
   logic run_fill_nxt;
+  logic [RUN_CMP_W+1:0] run_base_r;  // low part of E - 1 - R, signed
 
   // Line of numbers: pending release below E, the window from E on
   logic [WINDOW-1:0] ahead_r;
@@ -167,6 +175,50 @@ module igz_prx_seq
   assign st1_seq_next = seq_ops#(SEQ_W, SEQ_LOW_W)::increment(st1_seq_r, st1_group_ones_r);
 
   // ==========================================================================
+  // LATE REACH OF THE FILL RUN
+  // ==========================================================================
+  // E - R <= s < E holds when the low part of E - 1 - s is below R and the
+  // upper part of s - E is all ones. E - 1 - R is kept in run_base_r, formed
+  // in every cycle from E and R, which stand still from the cycle before a
+  // packet reaches this stage to its decision. The compare then takes two
+  // carry chains side by side, off the decision path.
+  localparam int unsigned RUN_HIGH_W = SEQ_W - RUN_CMP_W;
+
+  typedef logic [RUN_CMP_W-1:0] run_low_t;
+  typedef logic [RUN_HIGH_W-1:0] run_high_t;
+
+  logic [RUN_W-1:0] fill_run;  // timeout fills since the last packet sent
+  run_low_t run_reach;  // the fill run, cut to the compare width
+  seq_t e_run_not;  // upper part of ~E over a low part of ones
+  seq_groups_t e_run_zeros;
+  /* verilator lint_off UNUSEDSIGNAL */  // the upper part of E only
+  seq_t e_run_wide_down;
+  /* verilator lint_on UNUSEDSIGNAL */
+  run_high_t e_run_high_down;  // upper part of E, less one
+  logic st1_run_wrap;  // low part of s at or above that of E
+  logic [RUN_CMP_W+1:0] st1_run_diff;  // low part of E - 1 - R - s
+  logic st1_run_low;
+  logic st1_run_high;
+
+  if (RUN_CMP_W >= RUN_W) begin : g_run_reach_full
+    assign run_reach = run_low_t'(fill_run);
+  end else begin : g_run_reach_cut
+    assign run_reach = (fill_run > RUN_W'({RUN_CMP_W{1'b1}})) ? '1 : run_low_t'(fill_run);
+  end
+
+  assign e_run_not = {~e_r[SEQ_W-1:RUN_CMP_W], run_low_t'('1)};
+  assign e_run_zeros = {e_group_zeros_r[SEQ_GROUPS-1:RUN_CMP_GROUPS], RUN_CMP_GROUPS'('1)};
+  assign e_run_wide_down = seq_ops#(SEQ_W, SEQ_LOW_W)::increment(e_run_not, e_run_zeros);
+  assign e_run_high_down = ~e_run_wide_down[SEQ_W-1:RUN_CMP_W];
+
+  assign st1_run_wrap = (st1_seq_r[RUN_CMP_W-1:0] >= e_r[RUN_CMP_W-1:0]);
+  assign st1_run_diff = run_base_r - {2'b00, st1_seq_r[RUN_CMP_W-1:0]};
+  assign st1_run_low = st1_run_wrap ? (st1_run_diff[RUN_CMP_W+1:RUN_CMP_W] == 2'b10) :
+      st1_run_diff[RUN_CMP_W+1];
+  assign st1_run_high = st1_run_wrap ? (st1_seq_r[SEQ_W-1:RUN_CMP_W] == e_run_high_down) :
+      (st1_seq_r[SEQ_W-1:RUN_CMP_W] == e_r[SEQ_W-1:RUN_CMP_W]);
+
+  // ==========================================================================
   // HOLD TIMEOUT
   // ==========================================================================
   logic pending_empty;
@@ -188,6 +240,7 @@ module igz_prx_seq
   logic [REACH-1:0] ahead;  // held numbers from E on
   logic pos_in_window;
   logic cls_first;
+  logic cls_behind;  // late or duplicate below E
   logic cls_late;
   logic cls_hold;
   logic cls_slide;
@@ -206,8 +259,9 @@ module igz_prx_seq
   assign pos_in_window = (32'(st2_pos_r) < WINDOW);
 
   assign cls_first = st2_pkt && !e_valid_r;
-  assign cls_late = st2_pkt && e_valid_r &&
-      (st2_behind_r || (st2_near_r && pos_in_window && ahead[st2_pos_r]));
+  assign cls_behind = st2_pkt && e_valid_r && (st2_behind_r || st2_run_late_r);
+  assign cls_late = cls_behind || (st2_pkt && e_valid_r && st2_near_r && pos_in_window &&
+      ahead[st2_pos_r]);
   assign cls_hold = st2_pkt && e_valid_r && st2_near_r && pos_in_window && !ahead[st2_pos_r];
   assign cls_slide = st2_pkt && e_valid_r && st2_near_r && !pos_in_window &&
       (32'(st2_pos_r) - (WINDOW - 1) <= 32'(i_cfg.gap_max));
@@ -238,6 +292,8 @@ module igz_prx_seq
   logic restart;
   logic arrive;  // the packet numbered E arrives
   logic rebase;  // E follows a packet sent now
+  logic sends_held;  // a slide or fill sends a held number along
+  logic sent_data;  // a packet is sent as data
 
   always_comb begin
     place_mask = '0;
@@ -280,6 +336,11 @@ module igz_prx_seq
   assign ahead_nxt = restart ? '0 : WINDOW'((ahead | place_mask) >> step);
   assign arrive = cls_hold && take && (st2_pos_r == '0);
   assign rebase = restart || (cls_slide && take);
+
+  // The numbers that leave are those of low_mask and the held ones that
+  // follow without a gap, so data leave when one of them or the next is held
+  assign sends_held = |(ahead & REACH'({low_mask, 1'b1}));
+  assign sent_data = restart || arrive || (advance && sends_held);
 
   // ==========================================================================
   // SEQUENCE STATE
@@ -324,11 +385,13 @@ module igz_prx_seq
       .i_fills_full  (i_fills_full),
       .i_rebase      (rebase),
       .i_arrive      (arrive),
+      .i_late        (cls_behind),
       .i_step        (step),
-      .i_sent_data   (drain && drain_held),
+      .i_sent_data   (sent_data),
       .o_timeout_on  (timeout_on),
       .o_expired     (expired),
-      .o_fire        (fire)
+      .o_fire        (fire),
+      .o_run         (fill_run)
   );
 
   always_comb begin
@@ -466,6 +529,8 @@ module igz_prx_seq
     st2_behind_r <= st1_high_ones && (&st1_low_diff[SEQ_LOW_W-1:WIN_W]);
     st2_pos_r <= st1_low_diff[POS_W-1:0];
     st2_run_hit_r <= run_valid_r && (st1_seq_r == run_next_r);
+    st2_run_late_r <= st1_run_low && st1_run_high;
+    run_base_r <= {2'b00, e_now[RUN_CMP_W-1:0]} + ~{2'b00, run_reach};
 
     e_r <= e_nxt;
     e_group_ones_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(e_now);
@@ -650,15 +715,34 @@ module igz_prx_seq
     end
   end
 
-  // E and the run do not move while a packet is between its stages
+  // E, R and the run do not move while a packet is between its stages
   always_comb begin
     seq_t diff;
+    seq_t back;
     diff = st2_seq_r - e_now;
+    back = e_now - st2_seq_r;
     pipe_ok = !st2_pkt || ((st2_seq_next_r == st2_seq_r + 1'b1) &&
                            (st2_run_hit_r == (run_valid_r && (st2_seq_r == run_next_r))) &&
                            (!e_valid_r || ((st2_near_r == (diff < seq_t'(REACH))) &&
                                            (st2_behind_r == (&diff[SEQ_W-1:WIN_W])) &&
+                                           (st2_run_late_r == ((back != '0) &&
+                                                               (back <= seq_t'(run_reach)))) &&
                                            (st2_pos_r == diff[POS_W-1:0]))));
+  end
+
+  // The late reach stands ready when a packet reaches the compare
+  logic run_base_ok;
+  logic sent_data_r;
+
+  assign run_base_ok = !st1_pkt || !e_valid_r ||
+      (run_base_r == {2'b00, e_r[RUN_CMP_W-1:0]} + ~{2'b00, run_reach});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_data_r <= 1'b0;
+    end else begin
+      sent_data_r <= sent_data;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -720,6 +804,19 @@ module igz_prx_seq
   assert property (@(posedge i_clk) !i_rst_n || resync_ok);
   a_pipe_fv :
   assert property (@(posedge i_clk) !i_rst_n || pipe_ok);
+  a_run_base_fv :
+  assert property (@(posedge i_clk) !i_rst_n || run_base_ok);
+
+  // Late packets below E restart the deadline, and a stray or a duplicate of
+  // a held number moves nothing. A packet sent as data ends the fill run.
+  a_late_rule_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (cls_behind == (st2_pkt && e_valid_r &&
+      (st2_behind_r || st2_run_late_r))));
+  a_stray_still_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !((cls_other && !run_done) ||
+      (cls_late && !cls_behind)) || !(arrive || rebase || cls_behind || fire || sent_data));
+  a_run_cleared_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !sent_data_r || (fill_run == '0));
 
   // Values formed a cycle late are not read in that cycle
   a_e_groups_fv :

@@ -142,7 +142,10 @@ module igz_srx_beam
       .i_gap_max     (i_gap_max),
       .i_clear       (accept),
       .i_fill        (wd_fire),
-      .o_may_fill    (may_fill)
+      .o_may_fill    (may_fill),
+      /* verilator lint_off PINCONNECTEMPTY */  // the late reach is a packet rule
+      .o_run         ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ==========================================================================
