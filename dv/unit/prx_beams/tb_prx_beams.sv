@@ -39,6 +39,7 @@ module tb_prx_beams;
   fe_cfg_t fe_cfg;
   plan_t plan;
   int period = PERIOD;
+  int timeout = TIMEOUT;
 
   logic frame_tready;
   logic [BEAMS-1:0] beam_ready = '0;
@@ -63,7 +64,7 @@ module tb_prx_beams;
     fe_cfg.gap_fill_max = 4'd8;
     fe_cfg.resync_run = 4'd2;
     fe_cfg.period = 24'(period);
-    fe_cfg.timeout = 24'(TIMEOUT);
+    fe_cfg.timeout = 24'(timeout);
     fe_cfg.dst_ip = DST_IP;
     fe_cfg.dst_port = DST_PORT;
     plan = '0;
@@ -252,6 +253,7 @@ module tb_prx_beams;
   longint credit_due[BEAMS][$];
   bit hold[BEAMS];
   bit pending_on = 1;  // pending triggers come and go, until the quiet end
+  bit [BEAMS-1:0] pending_held = '0;  // a pending trigger kept up by the test
   longint cycle = 0;
   int since_reset = 0;
 
@@ -284,7 +286,8 @@ module tb_prx_beams;
     spec_ready <= ($urandom_range(99) < 85);
     // A pending trigger lifts the fill limit of its beam alone
     for (int b = 0; b < BEAMS; b++) begin
-      if (!pending_on) trig_pending[b] <= 1'b0;
+      if (pending_held[b]) trig_pending[b] <= 1'b1;
+      else if (!pending_on) trig_pending[b] <= 1'b0;
       else if ($urandom_range(999) == 0) trig_pending[b] <= !trig_pending[b];
     end
     for (int b = 0; b < BEAMS; b++) ref_ready[b] <= !hold[b] && ($urandom_range(99) < 85);
@@ -487,6 +490,24 @@ module tb_prx_beams;
     repeat (cycles) @(posedge clk);
   endtask
 
+  task automatic send_at(int beam, longint unsigned seq, longint at);
+    while (cycle < at) @(posedge clk);
+    send_frame(beam, seq, 0);
+  endtask
+
+  // Late, gap-fill and timeout-fill events of each beam since a snapshot
+  int snap[BEAMS][9];
+
+  task automatic expect_events(string phase, int beam, int late, int gap, int timeouts);
+    int got_late = dut_ev[beam][5] - snap[beam][5];
+    int got_gap = dut_ev[beam][4] - snap[beam][4];
+    int got_timeouts = dut_ev[beam][3] - snap[beam][3];
+    if ((got_late != late) || (got_gap != gap) || (got_timeouts != timeouts)) begin
+      fail($sformatf("%s, beam %0d: late %0d, gap fills %0d, timeout fills %0d, expected %0d, %0d, %0d",
+                     phase, beam, got_late, got_gap, got_timeouts, late, gap, timeouts));
+    end
+  endtask
+
   initial begin
     int order[$];
     for (int b = 0; b < BEAMS; b++) begin
@@ -575,6 +596,61 @@ module tb_prx_beams;
       end
     end
 
+    // LATE PACKETS RESTART THE DEADLINE OF THEIR OWN BEAM
+    // FE_TIMEOUT is set below FE_PERIOD and every beam sends one packet per
+    // period, each at its own phase. Beam 1 pauses for twelve periods with
+    // numbering unchanged while a pending trigger lifts its fill limit, so
+    // the deadlines of twelve numbers pass and they are filled. Its source's
+    // twelve numbers are then late through the fill run and restart the
+    // deadline, and no further fill is made. Beam 2 gets one packet twenty
+    // ahead just before number ten, which slides the window by three gap
+    // fills. Its source's next three numbers are then late and restart the
+    // deadline, and its own copy of the early number is late too. Beams 0 and
+    // 3 stay in step and see no late packet and no fill.
+    period = PERIOD;
+    timeout = 60;
+    drain(20);
+    if (beam0_sent.size() != 0) fail($sformatf("%0d beam 0 spectra missing", beam0_sent.size()));
+    for (int b = 0; b < BEAMS; b++) next_seq[b] = last_count[b] + 1;
+    snap = dut_ev;
+    begin
+      typedef struct {
+        longint at;
+        int beam;
+        longint unsigned seq;
+      } timed_t;
+      timed_t plan_q[$];
+      timed_t item;
+      longint t0;
+      longint at;
+      t0 = cycle + 100;
+      for (int i = 0; i < 40; i++) begin
+        for (int b = 0; b < BEAMS; b++) begin
+          at = t0 + longint'(PERIOD) * i + 35 * b;
+          if (b == 1 && i >= 10) at += 12 * PERIOD;
+          if (b == 1 && i >= 28) continue;
+          if (b == 2 && i == 10) plan_q.push_back('{at - 100, 2, next_seq[2] + 20});
+          plan_q.push_back('{at, b, next_seq[b] + longint'(i)});
+        end
+      end
+      plan_q.sort() with (item.at);
+      foreach (plan_q[k]) begin
+        // A pending trigger lifts the fill limit of beam 1 from its second
+        // packet until its source resumes
+        if (plan_q[k].beam == 1 && plan_q[k].seq == next_seq[1] + 10) pending_held[1] = 1'b0;
+        send_at(plan_q[k].beam, plan_q[k].seq, plan_q[k].at);
+        if (plan_q[k].beam == 1 && plan_q[k].seq == next_seq[1] + 1) pending_held[1] = 1'b1;
+      end
+      drain(60);
+    end
+    expect_events("late restart", 0, 0, 0, 0);
+    expect_events("late restart", 1, 12, 0, 12);
+    expect_events("late restart", 2, 4, 3, 0);
+    expect_events("late restart", 3, 0, 0, 0);
+    for (int b = 0; b < BEAMS; b++) next_seq[b] += 40;
+    timeout = TIMEOUT;
+    drain(6000);
+
     // RESULTS
     for (int b = 0; b < BEAMS; b++) begin
       if (dut_q[b].size() != 0 || ref_q[b].size() != 0) begin
@@ -615,7 +691,7 @@ module tb_prx_beams;
     $display("beam 0 checked against its frames: %0d; beam id out of range: %0d, with a bad magic: %0d",
              beam0_checked, out_of_range, bad_payload);
     if (matched[1] < ROUNDS || fills[2] == 0 || dut_ev[2][2] == 0 || dut_ev[2][1] == 0 ||
-        dut_ev[2][5] == 0 || dut_ev[1][5] != 0 || dut_ev[3][4] == 0 || dut_ev[3][1] == 0) begin
+        dut_ev[2][5] == 0 || snap[1][5] != 0 || dut_ev[3][4] == 0 || dut_ev[3][1] == 0) begin
       fail("the sequences did not reach every case");
     end
     if (errors == 0) $display("PASS");

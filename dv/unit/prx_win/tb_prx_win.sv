@@ -146,6 +146,7 @@ module tb_prx_win;
   longint          m_due;  // due cycle of E
   int              m_wd_run;
   longint          m_last_pkt;  // cycle of the last valid o_done
+  longint          m_last_start;  // start of the last interval of the chain to the deadline
   bit              m_run_started;
   int              m_period_before;
 
@@ -180,6 +181,7 @@ module tb_prx_win;
     m_run_fill = 1'b0;
     m_wd_run = 0;
     m_last_pkt = -100;
+    m_last_start = 0;
     for (int i = 0; i < WINDOW; i++) m_held[i] = 1'b0;
   endfunction
 
@@ -227,6 +229,8 @@ module tb_prx_win;
   // Returns 1 when the packet keeps its slot
   function automatic bit m_packet(longint now, longint unsigned s, bit claimed, int tag);
     longint unsigned d;
+    longint unsigned back;
+    longint unsigned e_before;
     bit slid;
     if (!m_e_valid) begin
       if (!claimed) begin
@@ -239,11 +243,24 @@ module tb_prx_win;
       m_held[0] = 1'b1;
       m_tag[0] = tag;
       m_cascade(now);
+      m_last_start = now;
       m_run_clear();
       return 1'b1;
     end
     d = (s - m_e) & SEQ_MASK;
-    if ((d >= SEQ_MASK + 1 - WINDOW) || ((d < WINDOW) && m_held[d])) begin
+    back = (m_e - s) & SEQ_MASK;
+    // Below E by up to the window or the fill run: late, and the last
+    // interval of the chain restarts as at an arrival as E
+    if ((back >= 1) && ((back <= WINDOW) || (back <= longint'(m_wd_run)))) begin
+      m_count[EV_LATE]++;
+      m_run_clear();
+      if (now > m_last_start) begin
+        m_due = now + longint'(fe_cfg.period);
+        m_last_start = now;
+      end
+      return 1'b0;
+    end
+    if ((d < WINDOW) && m_held[d]) begin
       m_count[EV_LATE]++;
       m_run_clear();
       return 1'b0;
@@ -259,11 +276,18 @@ module tb_prx_win;
         m_send(now, m_held[0], 1'b0);
         d--;
       end
+      e_before = m_e;
       m_held[d] = 1'b1;
       m_tag[d]  = tag;
       m_cascade(now);
       // Numbers sent by a slide are due when they are sent
-      if (slid) m_due = now + longint'(fe_cfg.period);
+      if (slid) begin
+        m_due = now + longint'(fe_cfg.period);
+        m_last_start = now;
+      end else if (d == 0) begin
+        m_last_start = (((m_e - e_before) & SEQ_MASK) == 1) ? now :
+            m_due + longint'(fe_cfg.timeout) - longint'(fe_cfg.period);
+      end
       m_run_clear();
       return 1'b1;
     end
@@ -290,6 +314,7 @@ module tb_prx_win;
         m_wd_run = 0;
         m_e = seq_add(s, 1);
         m_due = now + longint'(fe_cfg.period);
+        m_last_start = now;
         m_run_clear();
         return 1'b1;
       end
@@ -343,7 +368,10 @@ module tb_prx_win;
       if (spec_valid && spec_ready && spec.last && !spec.fill) in_use--;
 
       // Switching the watchdog on starts a full interval
-      if ((fe_cfg.period != 0) && (m_period_before == 0)) m_due = now + longint'(fe_cfg.period);
+      if ((fe_cfg.period != 0) && (m_period_before == 0)) begin
+        m_due = now + longint'(fe_cfg.period);
+        m_last_start = now;
+      end
       m_period_before = int'(fe_cfg.period);
 
       // A deadline that has passed stays at the current cycle while the
@@ -391,6 +419,7 @@ module tb_prx_win;
         m_send(now, 1'b0, 1'b1);
         if (m_wd_run < 8191) m_wd_run++;
         m_cascade(now);
+        m_last_start = m_due + longint'(fe_cfg.timeout) - longint'(fe_cfg.period);
       end
 
       if (run_before && expired && !m_run_started) m_run_fill = 1'b1;
@@ -594,6 +623,24 @@ module tb_prx_win;
     wait_cycles(4);
   endtask
 
+  // Counts of the reference since a phase began, from the rules alone
+  task automatic expect_delta(string phase, longint timeouts_before, longint late_before,
+                              longint stray_before, int timeouts, int late, int stray);
+    if ((m_count[EV_TIMEOUT_FILL] - timeouts_before != timeouts) ||
+        (m_count[EV_LATE] - late_before != late) || (m_count[EV_STRAY] - stray_before != stray)) begin
+      fail($sformatf(
+           "%s: reference made %0d timeout fills, %0d late, %0d stray, expected %0d, %0d, %0d",
+           phase,
+           m_count[EV_TIMEOUT_FILL] - timeouts_before,
+           m_count[EV_LATE] - late_before,
+           m_count[EV_STRAY] - stray_before,
+           timeouts,
+           late,
+           stray
+           ));
+    end
+  endtask
+
   task automatic do_reset(int len = 3);
     @(negedge clk);
     rst_n <= 1'b0;
@@ -637,6 +684,8 @@ module tb_prx_win;
   initial begin
     longint t0;
     longint timeouts_before;
+    longint late_before;
+    longint stray_before;
     errors = 0;
     cycle = 0;
     debug = $test$plusargs("DEBUG");
@@ -876,6 +925,70 @@ module tb_prx_win;
            ));
     end
     end_phase("slow source, swap");
+    set_watchdog(100, 150);
+
+    // PAUSE OF THE SOURCE, NUMBERING UNCHANGED
+    // The source stops for twelve periods after 5009 and goes on with 5010.
+    // The plan allows 12 fills in a row, and the deadlines of 5010 to 5020
+    // pass in the pause, so eleven fills are made. The source's 5010 to 5020
+    // are then late through the fill run, each restarts the deadline, and
+    // 5021 on arrive as E with no further fill. 5009 again, twelve below E,
+    // is a stray.
+    fe_cfg.gap_fill_max = 4'd8;
+    plan_active = 1'b1;
+    do_reset();
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    t0 = cycle + 50;
+    for (int i = 0; i < 10; i++) packet_at(5000 + i, t0 + 100 * i);
+    packet_at(5009, t0 + 2160);
+    for (int i = 10; i < 30; i++) packet_at(5000 + i, t0 + 1200 + 100 * i);
+    wait_cycles(20);
+    expect_delta("pause", timeouts_before, late_before, stray_before, 11, 11, 1);
+    end_phase("pause, numbering unchanged");
+
+    // EARLY PACKET SLIDE WITH FE_TIMEOUT BELOW FE_PERIOD
+    // 6020 comes before 6010 and slides the window, so 6010 to 6012 are gap
+    // fills and E is 6013. The source's 6010 to 6012 are late and restart
+    // the deadline, so 6013 on arrive as E and no timeout fill is made.
+    // 6019 arrives with 6020 held, so the chain to 6021 has two intervals.
+    // The duplicate of 6018 comes in the first and must not restart it,
+    // or 6021 would be filled before it arrives.
+    set_watchdog(100, 30);
+    do_reset();
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    t0 = cycle + 50;
+    for (int i = 0; i < 10; i++) packet_at(6000 + i, t0 + 100 * i);
+    packet_at(6020, t0 + 950);
+    for (int i = 10; i < 20; i++) packet_at(6000 + i, t0 + 100 * i);
+    packet_at(6018, t0 + 1950);
+    packet_at(6020, t0 + 2000);
+    for (int i = 21; i < 30; i++) packet_at(6000 + i, t0 + 100 * i);
+    wait_cycles(20);
+    expect_delta("early slide", timeouts_before, late_before, stray_before, 0, 5, 0);
+
+    // A STRAY AND A HELD DUPLICATE NEVER MOVE THE DEADLINE
+    // 6030 is lost, a stray comes just before its deadline, and 6030 then
+    // arrives after the deadline, so it was filled and is late. 6032 is
+    // lost with 6033 held, and a duplicate of 6033 just before the deadline
+    // does not save 6032 either.
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    packet_at(9000, t0 + 3020);
+    packet_at(6030, t0 + 3060);
+    packet_at(6031, t0 + 3100);
+    packet_at(6033, t0 + 3150);
+    packet_at(6033, t0 + 3220);
+    packet_at(6032, t0 + 3250);
+    for (int i = 34; i < 40; i++) packet_at(6000 + i, t0 + 100 * i);
+    wait_cycles(20);
+    expect_delta("stray, held duplicate", timeouts_before, late_before, stray_before, 2, 3, 1);
+    end_phase("early slide, stray, held duplicate");
+    plan_active = 1'b0;
     set_watchdog(100, 150);
 
     // RANDOM TIMED TRAFFIC
