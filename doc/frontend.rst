@@ -259,10 +259,13 @@ deadline unit:
      - decision pipeline, classification, ``E``, the line of numbers, the
        number and resynchronization flag stored for each slot, counter events
    * - ``igz_prx_deadline``
-     - hold-timeout settings, the deadline of ``E`` and the fill limit
-       (``igz_fill_limit``)
+     - the deadline of ``E`` and the fill limit (``igz_fill_limit``)
    * - ``igz_prx_release``
      - release queue, payload RAM, prefetch and output
+
+The front-end settings of the window (the hold-timeout sums, ``GAP_FILL_MAX``
+and ``RESYNC_RUN``) are registered in ``igz_prx_settings``, outside the
+window. At ``BEAMS = 4`` one copy serves the four windows.
 
 .. list-table:: Parameters (only the proof changes the last four)
    :header-rows: 1
@@ -342,7 +345,11 @@ number of numbers sent on.
    * - slide, first packet after reset, resynchronization
      - ``t + FE_PERIOD + FE_TIMEOUT``
      - ``FE_PERIOD + FE_TIMEOUT - 1``, 0
-   * - packet held ahead of ``E``
+   * - packet dropped as late below ``E``, no period owed
+     - ``t + FE_PERIOD + FE_TIMEOUT``
+     - ``FE_PERIOD + FE_TIMEOUT - 1``, 0
+   * - packet held ahead of ``E``, duplicate of a held one, stray, or late
+       below ``E`` with periods owed
      - unchanged
      - unchanged
 
@@ -366,7 +373,7 @@ which
 * no valid packet is between its ``o_done`` and its decision,
 * the numbers of the last decision have all entered the release queue,
 * the fill limits of the stream input allow it, with ``wd_run`` cleared by
-  every packet that enters the release queue as data, and
+  every decision that sends a packet as data, and
 * fewer than 32,768 fills wait at the end of the release queue.
 
 A packet whose ``o_done`` comes up to two cycles after the deadline is
@@ -374,6 +381,14 @@ therefore still classified first. While a fill waits, the deadline stays at
 the current cycle, so the next fill follows one ``FE_PERIOD`` after the one
 that is finally made. As on the stream input, a fill made while later numbers
 are held releases them at once.
+
+The count ``wd_run`` of ``igz_fill_limit`` is also the ``R`` of the late rule.
+A fill that sends held numbers along is passed to it as a clear alone, so the
+count is zero after it, as the interface asks. No fill is made between a
+decision and the moment its numbers have left, so this count and one cleared
+as the data enter the release queue agree whenever a fill is decided. A late
+packet tests only for a period owed, so it also restarts a deadline that has
+passed while its fill waits.
 
 The interface completes a resynchronization run only after a timeout fill
 since the run began. We count a deadline of ``E`` that passes since the run
@@ -416,6 +431,14 @@ take their carries from byte flags registered a cycle earlier in the same way.
 The window's held bits are also kept in a register aligned to ``E``, and the
 timer's zero flag is registered beside it.
 
+The late reach of the fill run, ``E - R <= s < E``, is found in the same stage
+as ``s - E``. ``E - 1 - R`` over the low 16 bits is registered in every cycle
+from ``E`` and ``R``, which never change in the cycle before a packet reaches
+the compare nor up to its decision. The stage then subtracts the low 16 bits
+of ``s`` from it and compares them with those of ``E`` side by side, and
+compares the upper 32 bits of ``s`` with those of ``E`` or of ``E - 1``, taken
+from the all-zeros flags. ``R`` is at most 8,191, so 16 bits hold every run.
+
 Synthesis of ``igz_prx`` at ``NCHAN = 256`` against the slow-corner library,
 with ideal clocks and before repair, met the 10.4 ns clock with 0.07 ns of
 slack and no failing endpoint before the window was split into its present
@@ -440,7 +463,12 @@ losses under the hold timeout, stale packets between live ones, an outage to
 the fill limit followed by a source restart, the plan limit on fills in a
 row, a source slower than ``FE_PERIOD`` followed by a swapped pair under the
 hold timeout, loss of the first packets after reset, reset in mid-traffic,
-and 200 random packets with and without the timeout.
+a pause of the source with its numbering unchanged, a slide set off by an
+early packet with ``FE_TIMEOUT`` below ``FE_PERIOD``, a late packet while
+periods are owed, a stray and a duplicate of a held number just before a
+deadline, and 200 random packets with and without the timeout. The four-beam
+bench (``dv/unit/prx_beams``) runs a pause and an early slide in two beams
+while the other two stay in step.
 
 The invariants of the window are concurrent assertions in the RTL, written as
 one expression each so that the proof takes the same text. Each stands in the
@@ -451,14 +479,20 @@ number of its place in the line, that numbers enter the release queue and
 leave the output in order, that a fill never takes the number of a held
 packet, that a value registered a cycle late is never read while stale, and
 that every valid packet is either taken or counted under exactly
-one drop cause (``FE_LATE``, ``FE_STRAY`` or ``PKT_FULL``). ``make formal``
+one drop cause (``FE_LATE``, ``FE_STRAY`` or ``PKT_FULL``). Further ones
+state that the staged late reach agrees with a plain subtraction, that only a
+late packet below ``E`` restarts the deadline and then only the last interval
+of its chain, that a stray or a duplicate of a held number moves no deadline,
+and that a packet sent as data leaves the fill run at zero. ``make formal``
 proves them for all time with SymbiYosys, by k-induction of depth 3, at a
 window of 2 and of 4 with twice as many slots, ``GAP_LIMIT`` equal to the
 window, ``NCHAN = 16`` and 6- and 7-bit sequence numbers. The proof drives
 the parser side with every legal sequence from reset, valid packets at least
 ``max(GAP_LIMIT + 1, WINDOW)`` cycles apart, and any settings with
-``FE_PERIOD`` and ``FE_TIMEOUT`` below 8. It leaves out reset after the first
-cycle and the payload data, which the RAM is cut out for. The window-4 task
+``FE_PERIOD`` and ``FE_TIMEOUT`` below 8. At these widths the late reach is
+cut to 15 and 31 numbers below ``E``, so that it stays clear of the window.
+It leaves out reset after the first cycle and the payload data, which the RAM
+is cut out for. The window-4 task
 takes about six minutes.
 
 Normalizer
