@@ -358,9 +358,14 @@ class PacketFrontEnd(StreamFrontEnd):
         ahead = (seq - self.expected) & COUNT_MASK
         behind = (self.expected - seq) & COUNT_MASK
         gap_max = min(GAP_FILL_LIMIT, self.cfg.gap_fill_max)
-        if 1 <= behind <= LATE_SPAN or seq in self.held:
+        # The late span reaches back over every timeout fill since the last
+        # data sent (R), and a late packet restarts the last interval of E.
+        late = 1 <= behind <= max(LATE_SPAN, self.watchdog_fills)
+        if late or seq in self.held:
             self._clear_run()
             self.counters.add("FE_LATE")
+            if late and self._in_last_interval(t):
+                self._start(t, self.cfg.period + self.cfg.timeout, 0)
             return []
         if ahead <= WINDOW - 1 + gap_max:
             if not self._slot_free(item):
@@ -468,6 +473,10 @@ class PacketFrontEnd(StreamFrontEnd):
 
     def _deadline(self):
         return self.deadline + self.owed * self.cfg.period
+
+    def _in_last_interval(self, cycle):
+        """The interval running in cycle is the last of the chain to the deadline of E."""
+        return self.owed == 0 or cycle >= self._deadline() - self.cfg.period
 
     def settle(self, cycle):
         """Fix the intervals that start before a write that takes effect in cycle is seen."""

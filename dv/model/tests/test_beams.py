@@ -319,3 +319,42 @@ def test_a_payload_on_full_slots_counts_in_pkt_full_and_its_beams_slot_drops():
     assert table[P.CNT4["PKT_FULL"]] == 1 and table[P.CNT4["FE_SLOT_DROP"]] == 1
     assert table[P.beam_counter_index(2, "FE_SLOT_DROP")] == 1
     assert table[P.beam_counter_index(1, "FE_SLOT_DROP")] == 0
+
+
+def test_each_beams_late_packets_follow_its_own_fills():
+    pytest.importorskip("scapy")
+    from igz_model.beams import run_beams
+    from igz_model.model import RegOp
+    from igz_model.packet import Link, build_frame, frame_beats
+
+    link = Link()
+    rng = np.random.default_rng(4)
+    regops = [
+        RegOp(-1, "W", P.REG_FE_DST_IP, link.dst_ip),
+        RegOp(-1, "W", P.REG_FE_DST_PORT, link.dst_port),
+        RegOp(-1, "W", P.REG_FE_GAP, 15),
+        RegOp(-1, "W", P.REG_FE_PERIOD, 800),
+        RegOp(-1, "W", P.REG_FE_TIMEOUT, 200),
+    ]
+
+    # Beam 0 pauses for six periods between its numbers 10 and 11, beam 1 runs on
+    sends = []
+    for k in range(36):
+        sends.append((1000 + 800 * k, 1, 50 + k))
+    for k in range(30):
+        sends.append((1400 + 800 * k + (4800 if k else 0), 0, 10 + k))
+    beats = []
+    cycle = -1
+    for start, beam, number in sorted(sends):
+        data, tuser = build_frame(np.full(32, number, dtype=np.uint8), number, 32, link, {"beam": beam})
+        frame = frame_beats(data, tuser, start - cycle - 1, 0, rng)
+        cycle = start + len(frame) - 1
+        beats.extend(frame)
+
+    result = run_beams(32, 128, 4, beats, regops, variant="pkt")
+    paused, running = result.beam_counters[0], result.beam_counters[1]
+    fills = paused["FE_TIMEOUT_FILL"]
+    assert fills == 6
+    assert paused["FE_LATE"] == fills and paused["FE_SPECTRA"] == 30 - fills
+    assert paused["FE_STRAY"] == 0 and paused["FE_GAP_FILL"] == 0
+    assert running["FE_SPECTRA"] == 36 and running["FE_LATE"] == 0 and running["FE_TIMEOUT_FILL"] == 0

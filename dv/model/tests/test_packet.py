@@ -408,3 +408,104 @@ def test_switching_the_hold_timeout_on_starts_a_full_interval():
     fe.receive(frame(0, 10, 1000))
     write(fe, 3000, period=400)
     assert fe.next_deadline() == 3000 + 6 + 400 + 100
+
+
+# LATE ARRIVALS BEHIND THE DEADLINES
+def paused_source(fe, first, resume, period, count):
+    """Numbers first, first + 1, ... one period apart, with a pause before first + 1 that ends at resume."""
+    steps = [arrive(fe, 0, first, 1000)]
+    for k in range(1, count):
+        steps.append(arrive(fe, k, first + k, resume + period * (k - 1)))
+    return steps
+
+
+def test_after_a_pause_the_filled_numbers_are_late_and_no_more_is_lost():
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    steps = paused_source(fe, 10, 3400, 400, 40)  # 11 .. 15 fall due at 1500 .. 3100
+    assert steps[1] == ([(n, True, False) for n in range(11, 16)], [])
+    assert all(step == ([], []) for step in steps[2:6])  # 12 .. 15, late
+    assert all(step == ([], [(10 + k, False, False)]) for k, step in enumerate(steps[6:], 6))
+    assert counters["FE_TIMEOUT_FILL"] == 5 and counters["FE_LATE"] == 5
+    assert counters["FE_SPECTRA"] == 35 and counters["FE_STRAY"] == 0
+
+
+def test_the_late_span_reaches_back_over_every_fill_of_the_run():
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    steps = paused_source(fe, 10, 6400, 400, 40)  # 11 .. 23 filled at 1500 .. 6300
+    assert len(steps[1][0]) == 13 and fe.watchdog_fills == 0
+    assert steps[1][1] == [] and all(step == ([], []) for step in steps[2:14])  # 11 is E - 13
+    assert steps[14] == ([], [(24, False, False)])
+    assert counters["FE_TIMEOUT_FILL"] == 13 and counters["FE_LATE"] == 13
+    assert counters["FE_STRAY"] == 0
+
+
+def test_the_late_span_is_eight_once_data_is_sent():
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    paused_source(fe, 10, 6400, 400, 16)
+    assert fe.expected == 26 and fe.watchdog_fills == 0
+    assert fe.receive(frame(20, 13, 12500)) == []  # E - 13
+    assert counters["FE_STRAY"] == 1
+
+
+def test_a_late_packet_restarts_the_deadline_of_expected():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 11, 1400))
+    assert fe.receive(frame(2, 5, 1700)) == []  # E - 7
+    assert fe.next_deadline() == 1700 + 500
+    assert fe.receive(frame(3, 11, 1800)) == []  # E - 1, a repeat
+    assert fe.next_deadline() == 1800 + 500
+
+
+def test_a_late_packet_moves_nothing_before_the_last_interval():
+    fe, counters = front_end(period=400, timeout=150)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 12, 1100))
+    fe.receive(frame(2, 11, 1200))  # 13 due through 1750, then one period
+    assert fe.receive(frame(3, 9, 1300)) == []
+    assert fe.next_deadline() == 1200 + 550 + 400
+    assert fe.receive(frame(4, 8, 1750)) == []  # the last interval starts at 1750
+    assert fe.next_deadline() == 1750 + 550
+    assert counters["FE_LATE"] == 2
+
+
+def test_a_duplicate_of_a_held_number_and_a_stray_move_no_deadline():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 13, 1100))
+    assert fe.receive(frame(2, 13, 1200)) == []
+    assert fe.receive(frame(3, 500, 1300)) == []
+    assert fe.next_deadline() == 1000 + 500
+    assert counters["FE_LATE"] == 1 and counters["FE_STRAY"] == 1
+
+
+@pytest.mark.parametrize("early", [8, 10])
+def test_a_slide_from_one_early_packet_loses_only_the_numbers_it_fills(early):
+    fe, counters = front_end(gap_fill_max=8, period=400, timeout=100)
+    assert arrive(fe, 0, 10, 1000)[1] == [(10, False, False)]
+    assert arrive(fe, 1, 11, 1400)[1] == [(11, False, False)]
+    slid = arrive(fe, 2, 12 + early, 1450)[1]
+    assert slid == [(12 + k, True, False) for k in range(early - 7)]
+    ordinal = 3
+    for number in range(12, 40):
+        if number == 12 + early:
+            continue
+        fills, out = arrive(fe, ordinal, number, 1000 + 400 * (number - 10))
+        ordinal += 1
+        assert fills == []
+        if number < 12 + early - 7:
+            assert out == []
+        else:
+            assert [count for count, _, _ in out if count != 12 + early] == [number]
+    assert counters["FE_TIMEOUT_FILL"] == 0 and counters["FE_GAP_FILL"] == early - 7
+    assert counters["FE_LATE"] == early - 7 and counters["FE_SPECTRA"] == 30 - (early - 7)
+
+
+def test_late_packets_after_the_stop_restart_no_fill():
+    fe, counters = front_end(gap_fill_max=3, period=400, timeout=100)
+    arrive(fe, 0, 10, 1000)
+    assert arrive(fe, 1, 11, 4000) == ([(11, True, False), (12, True, False), (13, True, False)], [])
+    assert fe.next_deadline() is None and counters["FE_LATE"] == 1
+    assert arrive(fe, 2, 12, 4400) == ([], [])
+    assert arrive(fe, 3, 14, 4800) == ([], [(14, False, False)])
+    assert fe.next_deadline() == 4800 + 500
