@@ -5,7 +5,7 @@ from .clus import PlanState
 from .frontend import StreamFrontEnd, split_beats
 from .model import Result, Search
 from .norm import PlanGate
-from .packet import PacketFrontEnd, check_frame, split_frames
+from .packet import FILL_WAIT, PacketFrontEnd, check_frame, split_frames
 from .params import BCNT, CAND_FIFO_DEPTH, CNT4, CNT_UNPREDICTED, Counters, Registers
 
 PAYLOAD_BEAM_BYTE = 47  # payload byte 5
@@ -194,10 +194,10 @@ def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0,
             result.outputs.append((beam, spectrum))
             searches[beam].push(spectrum)
 
-    def watchdog_until(limit):
+    def watchdog_until(limit, skip=None):
         while True:
             due = [(fe.next_deadline(), beam) for beam, fe in enumerate(fes) if fe.next_deadline() is not None]
-            due = [item for item in due if item[0] < limit]
+            due = [item for item in due if item[0] < limit and item[1] != skip]
             if not due:
                 return
             _, beam = min(due)
@@ -208,13 +208,16 @@ def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0,
     last_cycle = 0
     for item in inputs:
         do_ops(item.ordinal)
-        watchdog_until(item.end)
         if variant == "pkt":
+            # A fill of the payload's own beam waits for it (see PacketFrontEnd.receive_payload)
+            watchdog_until(item.end - FILL_WAIT)
+            watchdog_until(item.end, skip=payload_beam(item, nchan, regs.fe, beams))
             beam, made = receive_frame(item, fes, searches, counters, nchan, regs.fe, beams)
             if beam is not None:
                 result.arrivals.append((beam, item))
                 forward(beam, made)
         else:
+            watchdog_until(item.end)
             beam = item.beam
             result.arrivals.append((beam, item))
             if beam < beams:
@@ -234,6 +237,14 @@ def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0,
     result.dead = [search.norm.dead.copy() for search in searches]
     result.sk_flag = [search.rfi.sk_flag.copy() for search in searches]
     return result
+
+
+def payload_beam(item, nchan, cfg, beams):
+    """Beam of a valid payload, or None."""
+    cause, _, _ = check_frame(item, nchan, cfg)
+    if cause is not None or item.data[PAYLOAD_BEAM_BYTE] >= beams:
+        return None
+    return item.data[PAYLOAD_BEAM_BYTE]
 
 
 def receive_frame(item, fes, searches, counters, nchan, cfg, beams):

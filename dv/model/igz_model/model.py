@@ -7,7 +7,7 @@ from .dedisp import Dedisperser
 from .detect import Detector
 from .frontend import StreamFrontEnd, split_beats
 from .norm import Normalizer
-from .packet import PacketFrontEnd, split_frames
+from .packet import FILL_WAIT, PacketFrontEnd, split_frames
 from . import params as P
 from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, DEPTH, Counters, Registers
 from .rfi import Excision
@@ -200,7 +200,7 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
     last_cycle = 0
     for item in inputs:
         do_ops(item.ordinal)
-        watchdog_until(item.end)
+        watchdog_until(item.end - FILL_WAIT if variant == "pkt" else item.end)
         forward(fe.receive(item, search))
         last_cycle = item.end
     do_ops(len(inputs))

@@ -25,6 +25,11 @@ SLOTS = 16
 WINDOW = 8
 LATE_SPAN = 8
 
+# A valid packet whose last beat comes up to this many cycles after a fill's
+# deadline is handled before the fill
+FILL_WAIT = 2
+LATE_REACH_MAX = 8191  # R saturates
+
 # Cycles from the one in which a write of FE_PERIOD takes effect to the first
 # interval of the period alone that uses it, and to the start of the interval
 # made when the write turns the hold timeout on. Intervals of period and
@@ -317,22 +322,46 @@ class PacketFrontEnd(StreamFrontEnd):
 
     # FRAMES
     def receive(self, item, search=None):
+        """Fills due up to the frame's last beat, then the frame.
+
+        The caller makes the fills due more than FILL_WAIT cycles before it.
+        """
         self.search = search
-        self.now = max(self.now, item.end)
         self.counters.add("PKT_FRAMES")
         cause, seq, powers = check_frame(item, self.nchan, self.cfg)
         if cause is not None:
             self.counters.add(cause)
-            return []
+            out = self.fills_before(item.end, search)
+            self.now = max(self.now, item.end)
+            return out
         return self.receive_payload(item, seq, powers, search)
 
     def receive_payload(self, item, seq, powers, search=None):
-        """The window's rules for a payload that passed the frame checks."""
+        """The window's rules for a payload that passed the frame checks.
+
+        A fill due in the last FILL_WAIT cycles or in the frame's own cycle
+        waits for the payload. It is not made if the payload moves E or
+        restarts its interval, and is made in the cycle after the frame
+        otherwise.
+        """
         self.search = search
-        self.now = max(self.now, item.end)
+        t = item.end
+        out = self.fills_before(t - FILL_WAIT, search)
+        self.now = max(self.now, t)
         before = self.next_deadline()
-        out = self._sequence(item, seq, powers)
-        self.arrivals.append((item.end, (before, self.next_deadline())))
+        state = (self.expected, self.deadline, self.owed)
+        out += self._sequence(item, seq, powers)
+        waiting = before is not None and before <= t
+        if waiting and (self.expected, self.deadline, self.owed) == state:
+            self._start(t + 1, 0, 0)
+        self.arrivals.append((t, (before, self.next_deadline())))
+        return out
+
+    def fills_before(self, limit, search=None):
+        """Make every fill whose deadline comes before cycle limit."""
+        out = []
+        while self.next_deadline() is not None and self.next_deadline() < limit:
+            out += self.watchdog_fill(search) or []
         return out
 
     def _slot_free(self, item):
@@ -360,7 +389,7 @@ class PacketFrontEnd(StreamFrontEnd):
         gap_max = min(GAP_FILL_LIMIT, self.cfg.gap_fill_max)
         # The late span reaches back over every timeout fill since the last
         # data sent (R), and a late packet restarts the last interval of E.
-        late = 1 <= behind <= max(LATE_SPAN, self.watchdog_fills)
+        late = 1 <= behind <= max(LATE_SPAN, min(self.watchdog_fills, LATE_REACH_MAX))
         if late or seq in self.held:
             self._clear_run()
             self.counters.add("FE_LATE")
@@ -475,8 +504,12 @@ class PacketFrontEnd(StreamFrontEnd):
         return self.deadline + self.owed * self.cfg.period
 
     def _in_last_interval(self, cycle):
-        """The interval running in cycle is the last of the chain to the deadline of E."""
-        return self.owed == 0 or cycle >= self._deadline() - self.cfg.period
+        """The interval running in cycle is the last of the chain to the deadline of E.
+
+        An interval runs from the cycle after its start, and a deadline that
+        has passed leaves the last interval running while its fill waits.
+        """
+        return self.owed == 0 or cycle > self._deadline() - self.cfg.period
 
     def settle(self, cycle):
         """Fix the intervals that start before a write that takes effect in cycle is seen."""

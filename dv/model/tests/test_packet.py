@@ -465,8 +465,10 @@ def test_a_late_packet_moves_nothing_before_the_last_interval():
     assert fe.receive(frame(3, 9, 1300)) == []
     assert fe.next_deadline() == 1200 + 550 + 400
     assert fe.receive(frame(4, 8, 1750)) == []  # the last interval starts at 1750
-    assert fe.next_deadline() == 1750 + 550
-    assert counters["FE_LATE"] == 2
+    assert fe.next_deadline() == 2150
+    assert fe.receive(frame(5, 7, 1751)) == []
+    assert fe.next_deadline() == 1751 + 550
+    assert counters["FE_LATE"] == 3
 
 
 def test_a_duplicate_of_a_held_number_and_a_stray_move_no_deadline():
@@ -509,3 +511,60 @@ def test_late_packets_after_the_stop_restart_no_fill():
     assert arrive(fe, 2, 12, 4400) == ([], [])
     assert arrive(fe, 3, 14, 4800) == ([], [(14, False, False)])
     assert fe.next_deadline() == 4800 + 500
+
+
+@pytest.mark.parametrize("after", [0, 1, 2])
+def test_a_fill_waits_for_a_packet_up_to_two_cycles_after_its_deadline(after):
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    assert sent(fe.receive(frame(1, 12, 1500 + after))) == []  # held, E = 11 due at 1500
+    assert fe.next_deadline() == 1500 + after + 1
+    fill = fe.watchdog_fill(None)
+    assert sent(fill) == [(11, True, False), (12, False, False)] and fill[0].cycle == 1501 + after
+    assert fe.next_deadline() == 1501 + after + 800
+
+
+def test_a_late_packet_in_the_wait_saves_the_fill():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    assert fe.receive(frame(1, 9, 1502)) == []
+    assert fe.next_deadline() == 1502 + 500 and counters["FE_TIMEOUT_FILL"] == 0
+
+
+def test_the_late_span_in_the_wait_is_that_of_before_the_fill():
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    for _ in range(9):
+        fe.watchdog_fill(None)  # 11 .. 19 filled, 20 due at 5100
+    assert fe.receive(frame(1, 10, 5101)) == []  # E - 10 with R = 9: a stray
+    assert counters["FE_STRAY"] == 1 and fe.next_deadline() == 5102
+    fe.watchdog_fill(None)
+    assert fe.receive(frame(2, 11, 5200)) == []  # E - 10 with R = 10: late
+    assert counters["FE_LATE"] == 1 and fe.next_deadline() == 5200 + 500
+
+
+def test_a_bad_frame_never_delays_a_fill():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    out = fe.receive(frame(1, 11, 1502, {"bad_csum": True}))
+    assert sent(out) == [(11, True, False)] and out[0].cycle == 1500
+
+
+def test_the_late_reach_saturates():
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    fe.receive(frame(0, 20000, 1000))
+    fe.expected, fe.watchdog_fills = 30000, 9000  # as after 9,000 fills in a row
+    assert fe.receive(frame(1, 30000 - 8191, 1100)) == []
+    assert counters["FE_LATE"] == 1
+    assert fe.receive(frame(2, 30000 - 8192, 1200)) == []
+    assert counters["FE_STRAY"] == 1
+
+
+def test_after_the_stop_a_late_packet_puts_off_a_resynchronization():
+    fe, counters = front_end(gap_fill_max=3, period=400, timeout=100)
+    arrive(fe, 0, 10, 1000)
+    assert len(arrive(fe, 1, 12, 4000)[0]) == 3  # stopped at 14, 12 late
+    assert arrive(fe, 2, 90000, 4100) == ([], [])
+    assert arrive(fe, 3, 90001, 4200) == ([], [])  # E is due again at 4500
+    assert arrive(fe, 4, 90002, 4600) == ([], [(90002, False, True)])
+    assert counters["FE_STRAY"] == 2 and counters["FE_RESYNC"] == 1
