@@ -456,7 +456,15 @@ class CaseBuilder:
         if self.variant == "pkt":
             self.check_slots()
             self.check_deadlines()
+        self.check_counters()
         return self.result
+
+    def check_counters(self):
+        """A warning where the model's end count differs from a value the case gives."""
+        for name, value in self.case.get("expect_counters", {}).items():
+            got = self.result.counters.get(P.CNT[name], 0)
+            if got != value:
+                self.warnings.append(f"model {name} = {got}, the case expects {value}")
 
     def check_slots(self):
         """Counter ranges of the case, and a warning where the model comes near PKT_FULL."""
