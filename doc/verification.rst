@@ -178,6 +178,10 @@ numbered slots, one nominal input period apart. Slot ``k`` carries sky row
    * - ``drain``
      - cycles to wait after the last beat, computed from the model when
        absent
+   * - ``expect_counters``
+     - counter name and the final value that the case works out from the
+       specification. The generator fails the case when the model ends on
+       another value, and the testbench compares the RTL with the model.
    * - ``accesses``
      - register accesses in list order: ``after`` (slot), ``kind`` (``R`` or
        ``W``), ``reg``, ``data`` and, for reads, ``mask``. A read whose
@@ -294,7 +298,11 @@ interface note leaves a point open, the model reads it as follows:
   due time, so a deadline is never found already past.
 * ``E`` is overdue for a resynchronization run once its deadline has passed
   since the run started, whether the watchdog then filled it or had stopped.
-  A stopped watchdog leaves ``E`` overdue until a packet is sent as data.
+  A stopped watchdog leaves ``E`` overdue until a packet is sent as data or a
+  late packet restarts the deadline.
+* A late packet that restarts the deadline of a stopped watchdog leaves it
+  stopped, because ``R`` and the fill count behind the limit are cleared only
+  by a packet sent as data.
 
 Case keys
 ~~~~~~~~~
@@ -1113,6 +1121,18 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_slow_source``
      - a source period of 404 cycles against ``FE_PERIOD`` 400 for 400
        packets: no timeout fill and no late packet while the source runs
+   * - ``pkt_pause_2t``, ``pkt_pause_5t``, ``pkt_pause_20t``
+     - the source pauses for 2, 5 and 20 times ``FE_TIMEOUT`` (180, under
+       ``FE_PERIOD`` 400) and resumes with its numbering unchanged: only the
+       1, 2 and 9 numbers filled by their deadlines are lost, they come back
+       late and restart the deadline, and the next number is taken. The 9
+       of the longest pause reach past ``E - 8``. A pulse before the pause
+       and two after it are found, and the loss counters are those of
+       ``expect_counters``.
+   * - ``pkt_early_slide``
+     - packets 8 and 10 places early slide the window at ``FE_TIMEOUT`` 180
+       under ``FE_PERIOD`` 400: the 1 and 3 numbers filled by the slides
+       come late and restart the deadline, and no timeout fill follows
    * - ``pkt_resync_count``
      - hold timeout off: a run of two does not complete ``RESYNC_RUN`` 3, a
        restart does by its count alone
