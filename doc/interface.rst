@@ -484,7 +484,7 @@ before it. If the packet neither moves ``E`` nor restarts the interval, the
 fill is made in the cycle after its last beat. A fill also waits until the
 numbers sent by earlier decisions and fills have all left, one per cycle from
 the cycle after each. This can delay a fill only when ``FE_PERIOD +
-FE_TIMEOUT`` is 16 cycles or less, or ``FE_PERIOD`` is 1.
+FE_TIMEOUT`` is 17 cycles or less, or ``FE_PERIOD`` is 1.
 
 The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
