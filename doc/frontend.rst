@@ -493,7 +493,7 @@ the parser side with every legal sequence from reset, valid packets at least
 cut to 15 and 31 numbers below ``E``, so that it stays clear of the window.
 It leaves out reset after the first cycle and the payload data, which the RAM
 is cut out for. The window-4 task
-takes about six minutes.
+took 10.5 minutes of process time, 40 minutes on a loaded machine.
 
 Normalizer
 ----------
