@@ -303,6 +303,12 @@ interface note leaves a point open, the model reads it as follows:
 * A late packet that restarts the deadline of a stopped watchdog leaves it
   stopped, because ``R`` and the fill count behind the limit are cleared only
   by a packet sent as data.
+* A fill never waits for the numbers of the last decision to leave, which
+  the interface asks only where one decision sends more than
+  ``FE_PERIOD + FE_TIMEOUT`` numbers. No case comes near that.
+* At four beams a fill waits up to two cycles only for a valid payload of
+  its own beam. The fills of the other beams due before that payload's last
+  beat are made before it.
 
 Case keys
 ~~~~~~~~~
@@ -1122,8 +1128,8 @@ case runs at the test build with the hold timeout on unless stated, and test
      - a source period of 404 cycles against ``FE_PERIOD`` 400 for 400
        packets: no timeout fill and no late packet while the source runs
    * - ``pkt_pause_2t``, ``pkt_pause_5t``, ``pkt_pause_20t``
-     - the source pauses for 2, 5 and 20 times ``FE_TIMEOUT`` (180, under
-       ``FE_PERIOD`` 400) and resumes with its numbering unchanged: only the
+     - the source pauses for 2, 5 and 20 times ``FE_TIMEOUT`` (180, and 160
+       for the pause of 5, under ``FE_PERIOD`` 400) and resumes with its numbering unchanged: only the
        1, 2 and 9 numbers filled by their deadlines are lost, they come back
        late and restart the deadline, and the next number is taken. The 9
        of the longest pause reach past ``E - 8``. A pulse before the pause
