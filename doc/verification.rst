@@ -303,9 +303,9 @@ interface note leaves a point open, the model reads it as follows:
 * A late packet that restarts the deadline of a stopped watchdog leaves it
   stopped, because ``R`` and the fill count behind the limit are cleared only
   by a packet sent as data.
-* A fill never waits for the numbers of the last decision to leave, which
-  the interface asks only where one decision sends more than
-  ``FE_PERIOD + FE_TIMEOUT`` numbers. No case comes near that.
+* A fill never waits for the numbers of earlier decisions to leave, which
+  can delay it only when ``FE_PERIOD + FE_TIMEOUT`` is 17 cycles or less, or
+  ``FE_PERIOD`` is 1. No case sets such values.
 * At four beams a fill waits up to two cycles only for a valid payload of
   its own beam. The fills of the other beams due before that payload's last
   beat are made before it.
