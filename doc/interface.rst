@@ -482,9 +482,9 @@ A valid packet whose last beat comes in the cycle of a fill's deadline or in
 the two cycles after it is handled before that fill, with the ``R`` from
 before it. If the packet neither moves ``E`` nor restarts the interval, the
 fill is made in the cycle after its last beat. A fill also waits until the
-numbers sent by the last decision have all left, one per cycle, which can
-delay it only where that decision sent more than ``FE_PERIOD + FE_TIMEOUT``
-numbers.
+numbers sent by earlier decisions and fills have all left, one per cycle from
+the cycle after each. This can delay a fill only when ``FE_PERIOD +
+FE_TIMEOUT`` is 17 cycles or less, or ``FE_PERIOD`` is 1.
 
 The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
@@ -520,7 +520,7 @@ at low ``DECIM`` is handled as loss.
 A late packet that comes while the last interval of ``E`` runs, or while its
 fill waits, moves the deadline of ``E`` to ``FE_PERIOD + FE_TIMEOUT`` after
 it, which is at most ``FE_PERIOD + FE_TIMEOUT`` plus two cycles later than
-before. When the late packets are the source's own numbers after a pause,
+before, unless the fill was waiting at the fill limit. When the late packets are the source's own numbers after a pause,
 this puts the deadlines back in step with the source, and the bound holds from
 their arrival. A late duplicate or a delayed old packet within the late range
 lengthens the hold of ``E`` by up to that much each time it comes, and the
