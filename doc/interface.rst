@@ -520,9 +520,9 @@ at low ``DECIM`` is handled as loss.
 A late packet that comes while the last interval of ``E`` runs, or while its
 fill waits, moves the deadline of ``E`` to ``FE_PERIOD + FE_TIMEOUT`` after
 it, which is at most ``FE_PERIOD + FE_TIMEOUT`` plus two cycles later than
-before, unless the fill was waiting at the fill limit. When the late packets are the source's own numbers after a pause,
-this puts the deadlines back in step with the source, and the bound holds from
-their arrival. A late duplicate or a delayed old packet within the late range
+before, unless the fill was waiting at the fill limit. When the late packets
+are the source's own numbers after a pause, this puts the deadlines back in
+step with the source, and the bound holds from their arrival. A late duplicate or a delayed old packet within the late range
 lengthens the hold of ``E`` by up to that much each time it comes, and the
 budget does not cover this.
 
