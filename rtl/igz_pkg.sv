@@ -123,6 +123,26 @@ package igz_pkg;
     logic [15:0] dst_port;
   } fe_cfg_t;
 
+  localparam int unsigned FILL_RUN_W = 13;  // timeout fills in a row, saturating
+
+  // Hold-timeout settings of the packet windows, registered once for all beams
+  localparam int unsigned HOLD_TIMER_W = 25;
+  localparam int unsigned HOLD_GAP_W = 4;
+  localparam int unsigned HOLD_RUN_LEN_W = 5;
+
+  typedef struct packed {
+    logic [HOLD_TIMER_W-1:0]   top;               // FE_PERIOD + FE_TIMEOUT
+    logic [HOLD_TIMER_W-1:0]   top_less;          // FE_PERIOD + FE_TIMEOUT - 1
+    logic [HOLD_TIMER_W-1:0]   period_less;       // FE_PERIOD - 1
+    logic                      top_zero;
+    logic                      top_less_zero;
+    logic                      period_less_zero;
+    logic                      on;                // FE_PERIOD nonzero, in step with the sums
+    logic                      was_on;            // the same, a cycle later
+    logic [HOLD_GAP_W-1:0]     gap_max;           // GAP_FILL_MAX within the window's limit
+    logic [HOLD_RUN_LEN_W-1:0] run_needed;        // RESYNC_RUN, zero read as one
+  } prx_cfg_t;
+
   // ==========================================================================
   // UNIT INTERFACES
   // ==========================================================================
@@ -518,5 +538,41 @@ package igz_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // SEQUENCE NUMBER ARITHMETIC
+  // ==========================================================================
+  // Wide increments take their carries from flags of all-ones groups of
+  // LOW_W bits, which the caller registers a cycle ahead. Synthesis turns a
+  // plain 48-bit increment into a ripple chain that misses the clock.
+  /* verilator lint_off DECLFILENAME */  // a class of functions in the package
+  virtual class seq_ops #(
+      parameter int unsigned W = COUNT_W,
+      parameter int unsigned LOW_W = 8
+  );
+    localparam int unsigned GROUPS = (W + LOW_W - 1) / LOW_W;
+
+    static function automatic logic [GROUPS-1:0] group_ones(logic [W-1:0] value);
+      group_ones = '1;
+      for (int unsigned i = 0; i < W; i++) begin
+        if (value[i] == 1'b0) group_ones[i/LOW_W] = 1'b0;
+      end
+    endfunction
+
+    static function automatic logic [W-1:0] increment(logic [W-1:0] value, logic [GROUPS-1:0] ones);
+      logic carry;
+      for (int unsigned i = 0; i < W; i++) begin
+        carry = 1'b1;
+        for (int unsigned group = 0; group < i / LOW_W; group++) begin
+          carry = carry & ones[group];
+        end
+        for (int unsigned j = (i / LOW_W) * LOW_W; j < i; j++) begin
+          carry = carry & value[j];
+        end
+        increment[i] = value[i] ^ carry;
+      end
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
 endpackage
