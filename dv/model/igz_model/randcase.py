@@ -632,9 +632,8 @@ def random_packet_case(seed, attempt=0):
             packet["faults"].append({"at": slot, **valid_variation(draw)})
     packet["noise"] = draw.chance(0.3)
 
-    # With the hold timeout on, an idle gap ends before the deadline. A longer
-    # pause leaves the deadlines running ahead of the source, so every later
-    # packet would be late until the watchdog reaches its fill limit.
+    # With the hold timeout on, these idle gaps end before the deadline.
+    # Longer pauses are drawn further down.
     gaps = {}
     longest = timeout - DEADLINE_MARGIN - 3 * jitter if watchdog else 20 * period
     for _ in range(draw.int(0, 4)):
@@ -671,10 +670,40 @@ def random_packet_case(seed, attempt=0):
         "reset_len": draw.int(1, 20),
     }
 
+    # Pauses past FE_TIMEOUT with the numbering kept, and single packets sent
+    # early, drawn last so that the draws above stay those of the seed. A
+    # pause ends between two of its fill deadlines, and makes no more fills
+    # than the watchdog's limit, so that no unfired cluster decides whether
+    # the watchdog stops.
+    pauses = {}
+    if watchdog:
+        for _ in range(draw.int(0, 2)):
+            slot = free_slot(first_error, slots - 60, 30)
+            if slot is None:
+                continue
+            current = plan if slot < change_at else second
+            limit = max(gap_fill_max, current["decim"] * (current["w"] + 8))
+            fills = draw.pick([1, 2, draw.int(1, min(limit, 16)), min(limit, 16)])
+            low = DEADLINE_MARGIN + 40 + 3 * jitter
+            phase = draw.int(low, period - low) if period >= 2 * low else period // 2
+            pauses[slot] = timeout + (fills - 1) * period + phase
+    early = []
+    for _ in range(draw.int(0, 1)):
+        slot = free_slot(first_error, slots - 60, 30)
+        if slot is not None:
+            ahead = draw.int(2, 7 + gap_fill_max)
+            errors.append({"at": slot + ahead, "kind": "displace", "by": -ahead})
+            early.append(ahead)
+    if pauses:
+        timing["gaps"] = sorted(timing["gaps"] + [{"at": slot, "idle": idle} for slot, idle in pauses.items()],
+                                key=lambda gap: gap["at"])
+
     # Bounds stretched by every hold-up the input has
     events = len(outages) + len(errors) + len(packet["faults"]) + len(packet["inject"])
     slack = sum(gaps.values()) + events * (period + timeout) + 2 * timeout + 16 * timing["jitter"] + 4 * period
     slack += displaced * period
+    slack += sum(pauses.values()) + len(pauses) * (period + timeout)
+    slack += sum(ahead + 1 for ahead in early) * period
     if burst is not None:
         slack += 24 * period
 

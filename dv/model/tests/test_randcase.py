@@ -133,8 +133,17 @@ def test_packet_case_keeps_its_constraints(seed):
         phase = fe["timeout"] % period
         assert ARRIVAL_SPREAD + DEADLINE_MARGIN <= phase <= period - DEADLINE_MARGIN
         assert case["deadline_margin"] == DEADLINE_MARGIN
+        # A gap ends before the deadline, or is a pause that ends between two fill deadlines
         for gap in case["timing"]["gaps"]:
-            assert gap["idle"] <= fe["timeout"] - DEADLINE_MARGIN
+            if gap["idle"] > fe["timeout"] - DEADLINE_MARGIN:
+                past = (gap["idle"] - fe["timeout"]) % period
+                assert gap["idle"] > fe["timeout"]
+                assert DEADLINE_MARGIN <= past <= period - DEADLINE_MARGIN
+
+    # Early packets stay within the window or one slide of it
+    for error in case["errors"]:
+        if error["kind"] == "displace" and error["by"] < 0:
+            assert 2 <= -error["by"] <= 7 + fe["gap_fill_max"]
 
     # One renumbering at most, after the blanking of the change
     renumbers = [e for e in case["errors"] if e["kind"] == "restart" or (e["kind"] == "skip" and e["count"] > 7 + fe["gap_fill_max"])]
