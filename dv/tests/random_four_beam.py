@@ -146,4 +146,44 @@ def random_case(seed, variant, attempt=0):
         case["bench"] = {"sink_ready": rng.choice([40, 70, 90])}
     if plans:
         quiet_switch(case, switch_at)
+    if variant == "pkt":
+        draw_hold_faults(rng, case, faulty, idle, first, last, max_delay, decim, w, bool(plans))
     return case
+
+
+def draw_hold_faults(rng, case, faulty, idle, first, last, max_delay, decim, w, switch):
+    """Pauses past FE_TIMEOUT with the numbering kept, or one early packet, in beams without a fault.
+
+    Drawn after the rest of the case, so that the draws before them stay
+    those of the seed. A pause ends between two of its fill deadlines, makes
+    no more fills than the watchdog's limit and keeps clear of its beam's
+    pulses, so that no unfired cluster decides whether the watchdog stops. A
+    plan switch leaves pauses out, because it needs every beam idle before it.
+    """
+    kind = rng.choice([None, "pause", "pause", "two_pauses", "early"])
+    beams = [beam for beam in range(4) if beam != faulty and beam not in idle]
+    if kind is None or (switch and kind != "early") or len(beams) < 2:
+        return
+    period = case["period"]
+    timeout = case["fe"]["timeout"]
+    limit = max(8, decim * (w + 8))
+    chosen = rng.sample(beams, 2 if kind == "two_pauses" else 1)
+    if kind == "early":
+        ahead = rng.randint(2, 15)
+        at = rng.randint(first, last - ahead)
+        case["beam"][chosen[0]]["errors"] = [{"at": at + ahead, "kind": "displace", "by": -ahead}]
+        return
+    fills = rng.choice([1, 2, rng.randint(1, min(limit, 16)), min(limit, 16)])
+    reach = fills * decim
+    pulses = [pulse for beam in chosen for pulse in case["beam"][beam]["pulses"]]
+    for _ in range(20):
+        at = rng.randint(first, last)
+        if all(at > pulse["at"] + (w + 12) * decim or at + reach < pulse["at"] - (max_delay + 20) * decim
+               for pulse in pulses):
+            break
+    else:
+        return
+    for beam in chosen:
+        idle_cycles = timeout + (fills - 1) * period + rng.randint(period // 8, period - period // 8)
+        sky = case["beam"][beam]
+        sky.setdefault("timing", {}).setdefault("gaps", []).append({"at": at, "idle": idle_cycles})
