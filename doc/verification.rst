@@ -687,7 +687,12 @@ a fixed or random order and phase, sometimes an idle beam, one to three
 pulses per beam, in some draws a plan switch to another ``DECIM`` with
 pulses after its blanking, and in most draws a fault in one beam (a jump, an outage, a
 restart, a storm, a stepping source, and for packets reordering or a beam id
-out of range). A beam with a stepping source is left unchecked. When the
+out of range). Packet draws then add, in beams without that fault, a pause
+longer than ``FE_TIMEOUT`` with the numbering kept in one or two beams at
+once (1 to 16 fills, never past the fill limit, clear of the beam's pulses,
+and left out with a plan switch) or one packet sent 2 to 15 positions early.
+These come after every other draw, so the rest of a seed's case is kept. A
+beam with a stepping source is left unchecked. When the
 model refuses a draw that would bring a checked beam near a slot drop, the
 next attempt of the same seed is drawn, and the log names the attempt used.
 
@@ -1042,12 +1047,14 @@ The records, the trigger count and bounds, the register reads under traffic
 and the final counters are checked, and the testbench reset in mid-case
 replays the whole case as in the stream cases.
 
-These rules leave out a pause of the source longer than the hold timeout, and
-the redraws thin out slides caused by an early packet. After either, the
-deadlines run one period or more ahead of the source, and every later packet
-is dropped as late and replaced by a fill until the watchdog reaches its fill
-limit. This follows the interface's hold-timeout rule, and it is listed as a
-weakness in ``dv/tests/known_issues.txt``.
+After the draws above, a case with the hold timeout on gets up to two pauses
+of the source longer than ``FE_TIMEOUT`` with the numbering kept, and any case
+may get one packet sent 2 to ``7 + GAP_FILL_MAX`` positions early, which is
+held or slides the window. A pause makes 1 to 16 timeout fills, never more
+than the watchdog's limit, and ends between two of their deadlines by a
+phase drawn as that of ``FE_TIMEOUT``. These draws come last, so the earlier
+draws of a seed are kept. The cases of seeds 2, 3 and 4 gained such faults
+when they were added.
 
 We ran seeds 1 to 300 once, each as ``make test VARIANT=pkt TEST=top_random
 SEED=n`` runs it, and all 300 passed. The first draw was kept for 263 seeds,
@@ -1224,6 +1231,18 @@ the comparison only where the case lists it in ``unchecked_beams``.
    * - ``pkt_reorder_beyond``, ``pkt_beam_id``
      - displacements of 8 and 12 in beam 1, and payload beam ids 4, 7 and 255
        counted in ``PKT_BEAM``
+   * - ``pkt_pause2``, ``pkt_pause5``, ``pkt_pause20``
+     - a pause of 2, 5 and 20 times ``FE_TIMEOUT`` (840 cycles, period 1,200)
+       in beam 0, 3 and 2, numbering kept, while the other beams carry
+       pulses: 1, 3 and 12 timeout fills and as many late packets, the
+       pause of 20 stopping at the fill limit and its first four late
+       packets dropped by the reach of ``E - R``
+   * - ``pkt_pause_two_beams``
+     - pauses of 20 and 5 times ``FE_TIMEOUT`` in beams 1 and 3 at once
+   * - ``pkt_early_slide``
+     - with ``FE_TIMEOUT`` under ``FE_PERIOD``, a packet of beam 1 sent ten
+       positions early slides the window (3 gap fills, 3 late packets), and
+       one sent three positions early is held (1 timeout fill, 1 late)
    * - ``dead_beam``
      - a channel dead in beam 1 only, ``DEAD`` read through ``BEAM_SEL``
    * - ``rfi_one_beam``
@@ -1237,6 +1256,13 @@ the comparison only where the case lists it in ``unchecked_beams``.
      - short, long, duplicate and swapped spectra in two beams, numberings
        far apart with a 48-bit wrap in beam 2, gapped beats with a long gap
        and a burst
+
+The pause and early-packet cases give every beam's ``FE_SPECTRA``,
+``FE_LATE``, ``FE_TIMEOUT_FILL``, ``FE_GAP_FILL``, ``FE_STRAY``, ``FE_RESYNC``
+and ``FE_SLOT_DROP`` as exact ranges worked out from the interface's rules,
+so the model must agree with them before the RTL is compared. The clean beams
+lose nothing, and every beam's ``FE_TIMEOUT_FILL`` includes the 12 fills
+(``DECIM x (W + 8)``) that follow its last packet.
 
 The rows ``fb_interleave_backpressure`` and ``fb_storm_backpressure`` add
 sink and AXI4-Lite backpressure, ``fb_reset_mid_case`` and
