@@ -691,8 +691,9 @@ out of range). Packet draws then add, in beams without that fault, a pause
 longer than ``FE_TIMEOUT`` with the numbering kept in one or two beams at
 once (1 to 16 fills, never past the fill limit, clear of the beam's pulses,
 and left out with a plan switch) or one packet sent 2 to 15 positions early.
-These come after every other draw, so the rest of a seed's case is kept. A
-beam with a stepping source is left unchecked. When the
+These come after every other draw, so the rest of a seed's case is kept.
+The cases of seeds 3 and 4 gained a pause and an early packet in beam 3 when
+they were added. A beam with a stepping source is left unchecked. When the
 model refuses a draw that would bring a checked beam near a slot drop, the
 next attempt of the same seed is drawn, and the log names the attempt used.
 
