@@ -1060,8 +1060,9 @@ After the draws above, a case with the hold timeout on gets up to two pauses
 of the source longer than ``FE_TIMEOUT`` with the numbering kept, and any case
 may get one packet sent 2 to ``7 + GAP_FILL_MAX`` positions early, which is
 held or slides the window. A pause makes 1 to 16 timeout fills, never more
-than the watchdog's limit, and ends between two of their deadlines by a
-phase drawn as that of ``FE_TIMEOUT``. These draws come last, so the earlier
+than the watchdog's limit, and ends between two of their deadlines, 140
+cycles or more (plus three times the jitter) from either. These draws come
+last, so the earlier
 draws of a seed are kept. The cases of seeds 2, 3 and 4 gained such faults
 when they were added.
 
