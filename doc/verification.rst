@@ -701,7 +701,11 @@ once (1 to 16 fills, never past the fill limit, clear of the beam's pulses,
 and left out with a plan switch) or one packet sent 2 to 15 positions early.
 These come after every other draw, so the rest of a seed's case is kept.
 The cases of seeds 3 and 4 gained a pause and an early packet in beam 3 when
-they were added. A beam with a stepping source is left unchecked. When the
+they were added. Seeds 5 to 40 were run once each with these draws (10
+paused beams, 5 early packets). All passed with their first draw except
+seeds 25 and 32, which fail also without the new draws and the new rule (see
+``random4_step_switch`` in ``dv/tests/known_issues.txt``). A beam with a
+stepping source is left unchecked. When the
 model refuses a draw that would bring a checked beam near a slot drop, the
 next attempt of the same seed is drawn, and the log names the attempt used.
 
@@ -1062,9 +1066,11 @@ may get one packet sent 2 to ``7 + GAP_FILL_MAX`` positions early, which is
 held or slides the window. A pause makes 1 to 16 timeout fills, never more
 than the watchdog's limit, and ends between two of their deadlines, 140
 cycles or more (plus three times the jitter) from either. These draws come
-last, so the earlier
-draws of a seed are kept. The cases of seeds 2, 3 and 4 gained such faults
-when they were added.
+last, so the earlier draws of a seed are kept. The cases of seeds 2, 3 and 4
+gained such faults when they were added. With them, seeds 1 to 40 were run
+once each as ``make test VARIANT=pkt TEST=top_random SEED=n`` runs it, on
+the RTL and model of the late-packet restart, and all 40 passed with their
+first draw. They held 25 pauses and 12 early packets.
 
 We ran seeds 1 to 300 once, each as ``make test VARIANT=pkt TEST=top_random
 SEED=n`` runs it, and all 300 passed. The first draw was kept for 263 seeds,
