@@ -467,8 +467,9 @@ long the pause, because the late rule reaches back over every fill of the
 run (``E - R``).
 
 ``R`` is cleared by the decision that sends a packet as data, so a fill that
-sends held numbers along leaves it at zero. It stops at 8,191 and keeps its
-value while the hold timeout is off. The restart is an interval of
+sends held numbers along leaves it at zero. It stops at 8,191. While the hold
+timeout is off no fill adds to it, and a packet sent as data still clears
+it. The restart is an interval of
 ``FE_PERIOD + FE_TIMEOUT`` that starts in the packet's cycle and takes the
 settings as any such interval does (see below). An interval runs from the
 cycle after its start up to the cycle in which it ends, so a late packet in
