@@ -5,6 +5,7 @@ BEAMS   ?= 1
 BUILD   ?= test
 SEED    ?= 1
 TEST    ?=
+KINDS   ?=
 JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
 
@@ -44,7 +45,8 @@ all: lint test elab
 # TESTS of one variant or of several, as in VARIANT=stream,pkt
 test:
 	$(PYTHON) dv/run_tests.py --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" \
-	    --variant $(VARIANT) --beams $(BEAMS) --seed $(SEED) --jobs $(JOBS) $(if $(TEST),--test $(TEST))
+	    --variant $(VARIANT) --beams $(BEAMS) --seed $(SEED) --jobs $(JOBS) $(if $(TEST),--test $(TEST)) \
+	    $(if $(KINDS),--kinds $(KINDS))
 
 # LINT, every shipped build
 lint:

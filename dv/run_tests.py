@@ -24,6 +24,12 @@ VARIANTS = ("stream", "pkt")
 # Test lists of the single-beam build and of the four-beam test build
 LISTS = {1: "dv/tests/tests.txt", 4: "dv/tests/tests4.txt"}
 
+KINDS = ("unit", "top", "system", "pytest", "script")
+
+# Seconds a row is expected to take where no earlier run has timed it. They
+# only order the rows, longest first.
+GUESS = {"script": 600.0, "pytest": 120.0, "system": 60.0, "top": 20.0, "unit": 10.0}
+
 
 def random_name(variant, beams=1):
     prefix = "fb_" if beams > 1 else "top_"
@@ -207,6 +213,8 @@ def main():
     parser.add_argument("--variant", default="stream",
                         help="variant, or several separated by commas")
     parser.add_argument("--test", default="")
+    parser.add_argument("--kinds", default=",".join(KINDS),
+                        help="kinds of row to run, separated by commas")
     parser.add_argument("--seed", type=int, default=1,
                         help="seed of the bench's random timing and of the case noise")
     parser.add_argument("--out", default=str(ROOT / "build/tests"))
@@ -229,7 +237,13 @@ def main():
         print(error)
         print("0 passed, 1 failed")
         return 1
-    tests = [row for row in listed if row[2] in variants + ["-"]]
+    kinds = args.kinds.split(",")
+    unknown = [kind for kind in kinds if kind not in KINDS]
+    if unknown:
+        print(f"unknown kind {' '.join(unknown)}, want {' or '.join(KINDS)}")
+        print("0 passed, 1 failed")
+        return 1
+    tests = [row for row in listed if row[2] in variants + ["-"] and row[1] in kinds]
 
     # A test named on its own runs in the variant of its row
     if args.test:
@@ -250,6 +264,16 @@ def main():
     env_path = str(Path(__file__).resolve().parent / "model")
     os.environ["PYTHONPATH"] = env_path + os.pathsep + os.environ.get("PYTHONPATH", "")
 
+    # Longest first, by the times of the last run where there are any
+    times_file = out_dir / f"times{args.beams if args.beams > 1 else ''}.txt"
+    times = {}
+    if times_file.exists():
+        for line in times_file.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and words[1].replace(".", "", 1).isdigit():
+                times[words[0]] = float(words[1])
+    tests.sort(key=lambda row: -times.get(row[0], GUESS.get(row[1], 0.0)))
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, row[0], row[1], variants[0] if row[2] == "-" else row[2],
@@ -264,6 +288,9 @@ def main():
                 state = "FAIL"
             print(f"{state:5s} {name:32s} {took:7.1f} s   {out_dir / (name + '.log')}", flush=True)
             results.append((name, state))
+            if ok:
+                times[name] = took
+    times_file.write_text("".join(f"{name} {took:.1f}\n" for name, took in sorted(times.items())))
 
     npass = sum(1 for _, state in results if state == "PASS")
     nknown = sum(1 for _, state in results if state == "KNOWN")
