@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import fnmatch
 import json
 import os
@@ -9,6 +8,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -22,13 +22,22 @@ from random_four_beam import random_case  # noqa: E402
 LISTS = {1: "dv/tests/tests.txt", 4: "dv/tests/tests4.txt"}
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "-Wno-fatal"]
-# Off by default: random contents at time zero send combinational logic down
-# arms that no reset state reaches, and those hits would count as covered.
-RANDOM_START_BUILD = ["--x-assign", "unique", "--x-initial", "unique"]
+# Random start state of the top-level builds. The bound module clears the
+# counts after the first reset edge, so the random contents at time zero add
+# no hits. Verilator counts the loop bodies of some combinational blocks only
+# in the evaluation at time zero, so each of these builds also runs one row
+# from a zero start without clearing, as the unit and system builds do.
+RANDOM_START_BUILD = ["--x-assign", "unique", "--x-initial", "unique",
+                      "dv/coverage/reset_zero.sv", ROOT / "dv/coverage/reset_zero.cpp"]
 
 # The generated C++ is large and most binaries run for seconds, so the
 # compiler's light optimization levels save more time than they cost.
 MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Seconds a row is expected to take where no earlier run has timed it. They
+# only order the work, longest first.
+GUESS = {"system": 300.0, "top4": 40.0, "top": 20.0, "unit": 15.0}
+BUILD_PRIORITY = 1e6
 
 RTL_GLOB = "rtl/igz_*.sv"
 TARGET = 90.0
@@ -84,6 +93,9 @@ class Run:
         self.variant = "stream"
         self.beams = 1
         self.part = None  # (variant, beams) of a top-level or system run
+        self.kind = "unit"
+        self.row = name
+        self.zero_start = False
 
 
 def read_list(path):
@@ -139,6 +151,7 @@ def collect(args, variants, beam_counts):
                     plusargs = [word for word in words if word.startswith("+")]
                     cases = [word for word in words if not word.startswith("+")]
                     run = Run(row[0], top, plusargs, cases[0] if cases else None)
+                    run.kind = "top4" if beams > 1 else "top"
                     run.variant = variant
                     run.beams = beams
                     run.part = (variant, beams)
@@ -152,6 +165,7 @@ def collect(args, variants, beam_counts):
                                   [variant_list, ROOT / folder / "files.f"], defines=defines)
                     builds[row[0]] = build
                     run = Run(row[0], build)
+                    run.kind = "system"
                     run.variant = variant
                     run.beams = beams
                     run.part = (variant, beams)
@@ -242,8 +256,8 @@ def run_one(run, out_dir, seed, timeout):
     dat.unlink(missing_ok=True)
     cmd = [run.build.dir / f"V{run.build.top}", f"+verilator+seed+{seed}",
            f"+verilator+coverage+file+{dat}"]
-    if run.build.random_start:
-        cmd.append("+verilator+rand+reset+2")
+    if run.build.random_start and not run.zero_start:
+        cmd += ["+verilator+rand+reset+2", "+COVERAGE_FROM_RESET"]
     took = 0.0
 
     if run.case is not None:
@@ -294,6 +308,77 @@ def run_one(run, out_dir, seed, timeout):
     if dat.exists():
         run.dat = dat
     return run
+
+
+# ==========================================================================
+# JOB POOL
+# ==========================================================================
+# One pool takes every build and run. A run is queued when its build is done,
+# the longest expected job goes first, and builds, which compile on two
+# threads each, take at most half the workers.
+class Pool:
+    def __init__(self, workers, build_slots):
+        self.workers = workers
+        self.build_slots = build_slots
+        self.builds_running = 0
+        self.queue = []
+        self.pending = 0
+        self.order = 0
+        self.lock = threading.Condition()
+
+    def add(self, priority, is_build, job):
+        with self.lock:
+            self.order += 1
+            self.queue.append((-priority, self.order, is_build, job))
+            self.pending += 1
+            self.lock.notify_all()
+
+    def take(self):
+        with self.lock:
+            while self.pending:
+                for entry in sorted(self.queue):
+                    if not entry[2] or self.builds_running < self.build_slots:
+                        self.queue.remove(entry)
+                        self.builds_running += int(entry[2])
+                        return entry
+                self.lock.wait()
+            return None
+
+    def done(self, entry):
+        with self.lock:
+            self.builds_running -= int(entry[2])
+            self.pending -= 1
+            self.lock.notify_all()
+
+    def work(self):
+        while True:
+            entry = self.take()
+            if entry is None:
+                return
+            try:
+                entry[3]()
+            finally:
+                self.done(entry)
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+
+def read_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
 
 
 # ==========================================================================
@@ -410,14 +495,13 @@ def excluded_lines(entries, files):
 # A source line counts once and is covered when any point that spans it was
 # hit. Every point other than a plain block is one outcome of a decision: an
 # if or else arm, a case item, or one side of a ?: operator.
-def figures(points, census, files, excluded):
+def figures(points, files, excluded):
     per_file = {name: {"lines": {}, "branches": {}, "dropped": 0} for name in files}
-    for key in set(points) | set(census):
+    for key in points:
         source, line, _, kind, comment = key
         if source not in per_file:
             continue
-        count, spans = points.get(key, (0, set()))
-        spans = spans | census.get(key, (0, set()))[1]
+        count, spans = points[key]
         entry = per_file[source]
         if line in excluded[source]:
             entry["dropped"] += 1
@@ -476,8 +560,7 @@ def main():
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
     parser.add_argument("--variant", default="stream,pkt",
                         help="variants whose tests are counted, separated by commas")
-    parser.add_argument("--params", default="", help="parameters of the census build")
-    parser.add_argument("--params4", default="", help="parameters of the four-beam census build")
+    parser.add_argument("--test", default="", help="rows to run, separated by commas")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default=str(ROOT / "build/coverage"))
@@ -513,65 +596,62 @@ def main():
     known = {row[0]: " ".join(row[1:]) for row in read_table(Path(args.known))} \
         if Path(args.known).exists() else {}
 
-    # Every line of each variant's RTL, counted or not, comes from a build of
-    # the bare top whose counts are thrown away.
-    censuses = []
-    for beams in beam_counts:
-        params = args.params if beams == 1 else args.params4
-        for variant in variants:
-            census = Build(f"census_{variant}" + (str(beams) if beams > 1 else ""),
-                           f"igz_frb_{variant}", [ROOT / f"rtl/igz_frb_{variant}.f"],
-                           params=params.split())
-            census.part = (variant, beams)
-            censuses.append(census)
-    everything = list(builds.values()) + censuses
+    if args.test:
+        chosen = set(args.test.split(","))
+        runs = [run for run in runs if run.name in chosen]
+        missing = chosen - {run.name for run in runs}
+        problems += [f"no bench row named {name}" for name in sorted(missing)]
+        builds = {run.build.name: run.build for run in runs}
 
-    # BUILDS
-    workers = max(1, min(len(everything), args.jobs // 2))
-    per_build = max(1, args.jobs // workers)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        list(pool.map(lambda build: build_one(build, out_dir, per_build, args.build_timeout),
-                      everything))
-    for build in everything:
-        state = "built" if build.ok else "BUILD FAILED"
-        print(f"{state:12s} {build.name:24s} {out_dir / 'logs' / (build.name + '.build.log')}")
+    # POOL
+    times = read_times(out_dir / "times.txt")
 
-    # RUNS
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, run, out_dir, args.seed, args.timeout) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
-            run = future.result()
-            if run.state != "PASS" and run.name in known:
-                run.state = "KNOWN"
+    def guess(run):
+        return times.get(run.name, GUESS[run.kind])
+
+    for build in [build for build in builds.values() if build.random_start]:
+        shortest = min((run for run in runs if run.build is build), key=guess)
+        extra = Run(shortest.name + "_zero_start", build, shortest.plusargs, shortest.case)
+        for field in ("kind", "variant", "beams", "part", "row"):
+            setattr(extra, field, getattr(shortest, field))
+        extra.zero_start = True
+        runs.append(extra)
+    users = {}
+    for run in runs:
+        users.setdefault(run.build.name, []).append(run)
+    pool = Pool(max(1, args.jobs), max(1, args.jobs // 2))
+    print_lock = threading.Lock()
+
+    def finish_run(run):
+        run_one(run, out_dir, args.seed, args.timeout)
+        if run.state != "PASS" and run.row in known:
+            run.state = "KNOWN"
+        with print_lock:
             print(f"{run.state:12s} {run.name:24s} {run.seconds:7.1f} s   "
                   f"{out_dir / 'logs' / (run.name + '.log')}", flush=True)
 
-    census_points = {}
-    part_census = {}
-    points = {}
-    for census in censuses:
-        if census.ok:
-            census_dat = out_dir / "runs" / census.name / "coverage.dat"
-            census_dat.parent.mkdir(parents=True, exist_ok=True)
-            census_dat.unlink(missing_ok=True)
-            call([census.dir / f"V{census.top}", f"+verilator+coverage+file+{census_dat}"],
-                 out_dir / "logs" / f"{census.name}.log", args.timeout, cwd=census_dat.parent)
-            if census_dat.exists():
-                try:
-                    part_census[census.part] = parse_dat(census_dat)
-                    for key, (count, lines) in part_census[census.part].items():
-                        old_count, old_lines = census_points.get(key, (0, set()))
-                        census_points[key] = (old_count + count, old_lines | lines)
-                except ValueError as error:
-                    census.ok = False
-                    census.error = str(error)
-            else:
-                census.ok = False
-                census.error = "the census binary wrote no coverage data"
-        if not census.ok:
-            problems.append(f"census build of {census.top}: {census.error}")
+    def finish_build(build):
+        build_one(build, out_dir, min(2, max(1, args.jobs)), args.build_timeout)
+        state = "built" if build.ok else "BUILD FAILED"
+        with print_lock:
+            print(f"{state:12s} {build.name:24s} {out_dir / 'logs' / (build.name + '.build.log')}",
+                  flush=True)
+        for run in users.get(build.name, []):
+            pool.add(guess(run), False, lambda run=run: finish_run(run))
+
+    # A build goes ahead of every run, the one with the most work behind it first
+    for build in builds.values():
+        work = sum(guess(run) for run in users.get(build.name, []))
+        pool.add(BUILD_PRIORITY + work, True, lambda build=build: finish_build(build))
+    pool.run()
+    times.update({run.name: run.seconds for run in runs if run.state == "PASS"})
+    (out_dir / "times.txt").write_text("".join(f"{name} {seconds:.1f}\n"
+                                               for name, seconds in sorted(times.items())))
 
     # MERGE
+    # Each binary writes every coverage point of its RTL, counted or not, so
+    # the merged data also lists the lines and branches that no row reaches.
+    points = {}
     merged = out_dir / "merged.dat"
     merged.unlink(missing_ok=True)
     dats = [str(run.dat) for run in runs if run.dat]
@@ -601,22 +681,25 @@ def main():
         print("0 passed, 1 failed")
         return 1
     problems += stale
-    per_file = figures(points, census_points, files, excluded)
+    per_file = figures(points, files, excluded)
     table, line_pct, branch_pct = report(per_file, out_dir)
 
     # Each variant and beam count on its own, over the files of its build
     part_rows = []
-    for census in censuses:
-        part = census.part
+    parts = [(variant, beams) for beams in beam_counts for variant in variants]
+    for part in parts:
         part_dats = [str(run.dat) for run in runs if run.part == part and run.dat]
         label = part_name(*part)
-        if part not in part_census or not part_dats:
-            problems.append(f"part {label}: no census or no coverage data")
+        if not any(run.part == part for run in runs):
             continue
-        part_dat = out_dir / f"merged_{census.name.replace('census_', '')}.dat"
+        if not part_dats:
+            problems.append(f"part {label}: no coverage data")
+            continue
+        tag = part[0] + (str(part[1]) if part[1] > 1 else "")
+        part_dat = out_dir / f"merged_{tag}.dat"
         part_dat.unlink(missing_ok=True)
         code, _ = call(["verilator_coverage", "--write", part_dat] + part_dats,
-                       out_dir / "logs" / f"merge_{census.name}.log", args.timeout)
+                       out_dir / "logs" / f"merge_{tag}.log", args.timeout)
         try:
             part_points = parse_dat(part_dat) if code == 0 and part_dat.exists() else None
         except ValueError as error:
@@ -625,8 +708,8 @@ def main():
         if part_points is None:
             problems.append(f"part {label}: verilator_coverage could not merge its data")
             continue
-        part_files = sorted({source for (source, *_rest) in part_census[part]} & set(files))
-        part_figures = figures(part_points, part_census[part], part_files,
+        part_files = sorted({source for (source, *_rest) in part_points} & set(files))
+        part_figures = figures(part_points, part_files,
                                {name: excluded[name] for name in part_files})
         lhit = lall = bhit = ball = 0
         for entry in part_figures.values():
@@ -650,7 +733,7 @@ def main():
         print(f"failed under Verilator: {run.name}: {run.error}")
     for run in runs:
         if run.state == "KNOWN":
-            print(f"known issue, not counted: {run.name}: {known[run.name]} ({run.error})")
+            print(f"known issue, not counted: {run.name}: {known[run.row]} ({run.error})")
     for name in others:
         print(f"not a bench, not run here: {name}")
     variant_files = set()
@@ -664,7 +747,7 @@ def main():
             continue
         if name not in variant_files:
             print(f"not counted, outside the {' and '.join(variants)} builds: {name}")
-        elif all(census.ok for census in censuses):
+        elif all(build.ok for build in builds.values()):
             print(f"not counted, no procedural code: {name}")
         else:
             unbuilt.append(Path(name).name)
