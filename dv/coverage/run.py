@@ -31,8 +31,12 @@ RANDOM_START_BUILD = ["--x-assign", "unique", "--x-initial", "unique",
                       "dv/coverage/reset_zero.sv", ROOT / "dv/coverage/reset_zero.cpp"]
 
 # The generated C++ is large and most binaries run for seconds, so the
-# compiler's light optimization levels save more time than they cost.
+# compiler's light optimization levels save more time than they cost. A unit
+# bench runs once, for a few seconds, so its model is not optimized at all
+# (the register bench compiled in 230 s of CPU time at -O0 against 580 at -O1
+# and ran in 3 s against 1).
 MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+UNIT_MAKE_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Seconds a row is expected to take where no earlier run has timed it. They
 # only order the work, longest first.
@@ -75,6 +79,7 @@ class Build:
         self.params = list(params)
         self.defines = list(defines)
         self.random_start = random_start
+        self.make_opt = MAKE_OPT
         self.dir = None
         self.ok = False
         self.error = ""
@@ -130,6 +135,7 @@ def collect(args, variants, beam_counts):
     for folder in sorted(folders):
         name = unit_names.get(folder, folder.name)
         build = Build(name, "tb_" + folder.name, [folder / "files.f"])
+        build.make_opt = UNIT_MAKE_OPT
         builds[name] = build
         runs.append(Run(name, build))
 
@@ -229,7 +235,7 @@ def build_one(build, out_dir, jobs, timeout):
     if build.dir.exists():
         shutil.rmtree(build.dir)
     build.dir.mkdir(parents=True)
-    cmd = VERILATOR + ["-j", str(jobs), "--build-jobs", str(jobs), "-MAKEFLAGS", MAKE_OPT,
+    cmd = VERILATOR + ["-j", str(jobs), "--build-jobs", str(jobs), "-MAKEFLAGS", build.make_opt,
                        "--Mdir", build.dir, "--top-module", build.top]
     if build.random_start:
         cmd += RANDOM_START_BUILD
