@@ -591,6 +591,7 @@ of that variant.
    make test TEST=top_pkt_restart     # one test, in the variant of its row
    make test SEED=3                   # another run seed (see *Seeds*)
    make test VARIANT=stream,pkt BEAMS=4   # the four-beam list on test4
+   make test VARIANT=stream,pkt KINDS=unit,system   # rows of these kinds only
 
 A missing top file list fails every top-level and system row of its
 variant. A test that fails stays in the list and is entered in
@@ -1390,25 +1391,163 @@ proved from a reset, because its fill limit register is no longer reset. This
 was a one-time check against the earlier source, so its jobs are not kept in
 the tree.
 
+Continuous integration
+----------------------
+
+CI runs its steps side by side. Every top-level row runs once, under
+Verilator. The unit and system rows run under both simulators, under Verilator
+for their coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - rows
+     - simulator and states
+     - start state
+   * - ``make coverage``
+     - every unit, top-level and system row of both lists, both variants
+     - Verilator, two states, assertions on
+     - random for top-level rows, zero for unit and system benches
+   * - ``make test VARIANT=stream,pkt KINDS=unit,system,pytest,script``, and
+       the same with ``BEAMS=4``
+     - every unit and system row, the model's tests and the target scripts
+     - the simulator, four states, assertions on
+     - unknown until reset
+   * - ``make mutants``
+     - the test of each planted fault, on a copy of the RTL
+     - the simulator, as ``make test`` runs that test
+     - random in the DUT for top-level tests, unknown for unit benches
+   * - ``make formal``, ``make lint``, ``make elab``
+     - every job, both tops at one and four beams
+     - no simulation
+     -
+
+We take the results of the top-level rows from the Verilator run that also
+counts coverage, because CI used to run those 222 cases twice, once under
+each simulator, and the two runs checked the same thing. The top-level rows
+ran the DUT in two states under the simulator as well, since its random start
+state makes the DUT a two-state part, so they lose no four-state check by
+moving. The unit benches and the system benches stay with the simulator. They
+start from unknown values and compare outputs with ``!==``, so a register
+left without reset or an undriven output fails them in four states, where the
+same fault could pass under Verilator. Every planted fault still runs under
+the simulator, including the top-level tests that the faults name.
+``make test`` without ``KINDS`` runs the whole list under the simulator, as
+before.
+
+``.ci/run`` gives ``make coverage`` one worker a core and the other steps
+one to three workers each, so the machine is overcommitted while the
+Verilator builds compile, and the short steps fill the gaps. A whole run has
+not been timed since the steps were put side by side, because the machine was
+shared. We timed single jobs with ``JOBS=1`` and read their CPU time (user
+and system, case generation included):
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - simulator or own tool (s)
+     - Verilator (s)
+   * - ``top_regs``, ``top_pulse_widths``, ``top_wrap_deep``
+     - 2.8, 11.4, 19.4
+     - 0.4, 11.2, 26.3
+   * - ``top_pkt_random_s1``
+     - 25.2
+     - not timed
+   * - ``fb_interleave_fixed``, ``fb_pkt_random_s1``
+     - 14.1, 45.9
+     - not timed
+   * - unit benches ``snr``, ``regs``
+     - 10.9, 4.4
+     - 20.6, 0.9 (-O1), regs 3.0 at -O0
+   * - system rows ``target1_occupancy``, ``target4_occupancy``
+     - 19.8, 28.3
+     - 85, 116
+   * - target scripts ``target3_snr``, ``target4_rfi``, model tests
+     - 614, 203, 48
+     - not run there
+   * - build of the top-level testbench, stream, one beam
+     - none
+     - 500
+   * - builds of the unit benches ``snr`` and ``regs`` at -O1, ``regs`` at -O0
+     - none
+     - 135, 582, 230
+   * - builds of the two system benches
+     - none
+     - 121, 134
+   * - lint and elab of one top at one beam, at four beams
+     - 19, 41
+     -
+   * - formal, the ten jobs other than ``prx_win_w4``, by SymbiYosys's own count
+     - 341
+     -
+
+From these we estimate the CPU time of a run:
+
+* Verilator, about 136 minutes. The 159 single-beam and 63 four-beam
+  top-level rows take about 80 (the simulator's means of 14.7 and 30 s a row,
+  times the 1.13 that the three rows timed under both give), the four
+  top-level builds 33 (the packet and four-beam builds taken as equal to the
+  one timed), the ten unit benches about 15 with their runs (regs timed, the
+  others scaled from snr by their source lines), and the two system benches
+  8 with their runs.
+* The simulator's part, about 17 minutes, most of it the two target scripts.
+* The planted faults, about 7 minutes by the simulator times of the tests
+  they name.
+* Formal, about 12 minutes, taking the window-4 job as its usual six.
+* Lint and elab, about 2 minutes.
+
+The sum, about 174 CPU minutes, keeps 8 cores busy for 22 minutes. The
+longest single jobs (a top-level build on two threads, about 4 minutes, the
+window-4 proof, about 6, and the S/N target script, about 4) are far shorter,
+so we expect about 25 minutes for the whole run on an idle 8-core machine,
+against the 54 that the earlier run, with every row under both simulators and
+the steps one after another, took there.
+
 Line and branch coverage
 ------------------------
 
-``make coverage`` measures line and branch coverage of ``rtl/igz_*.sv``
-under Verilator over both variants at one and at four beams. It builds every
-unit testbench once and the top-level testbench once per variant and beam
-count, with that variant's define (and ``IGZ_BEAMS4`` for the test4 build),
-and runs every unit, top-level and system row of the single-beam list and
-every row of the four-beam list. A census build of each bare top, at test
-and at test4, supplies the full list of lines and branches, so a file or a
-beam branch that no test reaches still counts against the figure. The
-figure is taken over the whole. The report also gives the top-level and
-system runs of each variant and beam count alone, against that build's
-census and without the unit benches. The target is 90% of
-lines and of branches after the exclusions of
+``make coverage`` runs every unit, top-level and system row of both lists
+under Verilator, with assertions on (``--assert``), and measures line and
+branch coverage of ``rtl/igz_*.sv`` over both variants at one and at four
+beams. Its pass or fail is the result of those rows in CI. It builds every
+unit testbench once, the top-level testbench once per variant and beam count,
+with that variant's define (and ``IGZ_BEAMS4`` for the test4 build), and each
+system bench once, and all top-level rows of a build share its binary. One
+pool of ``JOBS`` workers takes the builds and the runs, the longest expected
+job first. A run is queued as soon as its build is done, and builds take at
+most half of the workers. The run times of the last run, kept in
+``build/coverage/times.txt``, order the next one, and a row that has not been
+timed gets a fixed guess by its kind.
+
+The top-level builds start from a random state (``--x-assign unique``,
+``--x-initial unique``, and ``+verilator+rand+reset+2`` with the run seed).
+Random register contents at time zero would send combinational logic down
+arms that no reset state reaches, so a module bound into the harness
+(``dv/coverage/reset_zero.sv``) clears the counts at the falling clock edge
+after the first reset edge. The later cycles of that reset count the reset
+arms again. Verilator counts the loop bodies of some combinational blocks
+only in its evaluation at time zero, so each top-level build also runs its
+shortest row once more from a zero start without clearing the counts (as
+``<row>_zero_start``), as the unit and system builds do. On ``top_regs`` and
+``top_pulse_widths`` the random-start runs with that zero-start run hit every
+point that the two rows hit from a zero start, and three more. Unit benches
+and system benches start from zero. The unit benches are compiled without
+optimization, because each runs once for seconds.
+
+Every binary writes all coverage points of its RTL, hit or not, so the merged
+data also holds the lines and branches that no test reaches, and a file or a
+beam branch that no row reaches still counts against the figure. The figure
+is taken over the whole. The report also gives the top-level and system runs
+of each variant and beam count alone, without the unit benches. The target
+is 90% of lines and of branches after the exclusions of
 ``dv/coverage/exclusions.txt``, each of which carries its reason. Model
-self-tests and target scripts simulate no RTL and are not run. A failing
-run that is not a listed known issue, a failing build or an exclusion that
-matches nothing fails ``make coverage`` whatever the figures.
+self-tests and target scripts simulate no RTL and run only under
+``make test``. A failing run that is not a listed known issue, a failing
+build or an exclusion that matches nothing fails ``make coverage`` whatever
+the figures. ``make coverage TEST=a,b`` runs chosen rows only, and its
+figures then stand for those rows alone.
 
 Cover points
 ------------

@@ -132,7 +132,7 @@ registers and rules, and `doc/design_review.rst` the review of the plan
 
 | command | what it does |
 |---|---|
-| `make test VARIANT=stream` | unit and top-level tests of the stream top and the target measurements; `VARIANT=pkt` for the packet top, `VARIANT=stream,pkt` for both |
+| `make test VARIANT=stream` | unit and top-level tests of the stream top and the target measurements under the simulator; `VARIANT=pkt` for the packet top, `VARIANT=stream,pkt` for both; `KINDS=unit,system,pytest,script` runs only the rows of the kinds named |
 | `make test TEST=name SEED=n` | one test with seed `n` for the bench's timing, the simulator and the case noise |
 | `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n`, of the packet top with `VARIANT=pkt` |
 | `make test BEAMS=4 VARIANT=...` | the four-beam tests of `dv/tests/tests4.txt` on the test4 build (full4 for the occupancy row); `TEST=top_random SEED=n` draws a four-beam case; `BEAMS=4` also selects the four-beam builds for `lint`, `elab`, `synth`, `pnr` and `gls` |
@@ -141,7 +141,7 @@ registers and rules, and `doc/design_review.rst` the review of the plan
 | `make formal` | SymbiYosys proofs, side by side: delay-line pointers (one beam, and four beams with their regions), FIFO, skid buffer, release order, trigger count (one beam, and per beam at four), packet reorder window at windows 2 and 4 and with four beams at window 2, counter saturation and clear |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes to over an hour each) |
-| `make coverage` | line and branch coverage of the RTL under Verilator, both variants at one and four beams |
+| `make coverage` | every unit, top-level and system row of both variants at one and four beams under Verilator with assertions on, the top-level rows from a random start state: their results and the line and branch coverage of the RTL; `TEST=a,b` runs chosen rows |
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
 | `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 26 and 30 minutes for the two variants run side by side with `JOBS=4`) |
@@ -150,12 +150,20 @@ registers and rules, and `doc/design_review.rst` the review of the plan
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
 known issues in `dv/tests/known_issues.txt`. A listed known issue still runs,
 and its failure is reported without failing the run. CI runs `.ci/run`,
-which installs the Python packages of `dv/requirements.txt` and runs lint and
-elab of both tops at one and four beams, formal, the tests of both variants at
-one and four beams, mutants and coverage. The four-beam rows are in
-`dv/tests/tests4.txt`. A local run of `.ci/run` took 39 minutes from lint to
-the end of the four-beam tests on an 8-core machine that was also running
-two layouts, so the whole run is well over the half hour it should take. The tools behind these targets, their versions and commands are in `tools/`
+which installs the Python packages of `dv/requirements.txt` and runs its steps
+side by side. `make coverage` gives the result of every unit, top-level and
+system row of both lists and both variants under Verilator, with assertions
+on and the top-level rows from a random start state, and measures coverage.
+`make test VARIANT=stream,pkt KINDS=unit,system,pytest,script` and the same
+with `BEAMS=4` run the unit benches and system rows under the simulator, in
+four states from unknown values, and the model's tests and target scripts.
+`make mutants` runs the test of each planted fault under the simulator, and
+`make formal`, lint and elab of both tops at one and four beams run beside
+them. The four-beam rows are in `dv/tests/tests4.txt`. Each step's log is kept
+in `build/ci/`, and a failing step fails the run. The split is argued in
+*Verification*, section *Continuous integration*, with an estimate of about 25
+minutes on an idle 8-core machine from timed samples. A whole run has not been
+timed since the steps were put side by side. The tools behind these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
 ## Measured results
