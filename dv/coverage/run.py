@@ -753,6 +753,8 @@ def main():
             continue
         if name not in variant_files:
             print(f"not counted, outside the {' and '.join(variants)} builds: {name}")
+        elif args.test:
+            print(f"not counted, outside the rows run: {name}")
         elif all(build.ok for build in builds.values()):
             print(f"not counted, no procedural code: {name}")
         else:
