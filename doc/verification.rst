@@ -1479,8 +1479,8 @@ and system, case generation included):
    * - lint and elab of one top at one beam, at four beams
      - 19, 41
      -
-   * - formal, the ten jobs other than ``prx_win_w4``, by SymbiYosys's own count
-     - 341
+   * - formal, all eleven jobs one after another, and ``prx_win_w4`` alone
+     - 872, 514
      -
 
 From these we estimate the CPU time of a run:
@@ -1495,12 +1495,12 @@ From these we estimate the CPU time of a run:
 * The simulator's part, about 17 minutes, most of it the two target scripts.
 * The planted faults, about 7 minutes by the simulator times of the tests
   they name.
-* Formal, about 12 minutes, taking the window-4 job as its usual six.
+* Formal, about 15 minutes.
 * Lint and elab, about 2 minutes.
 
-The sum, about 174 CPU minutes, keeps 8 cores busy for 22 minutes. The
+The sum, about 177 CPU minutes, keeps 8 cores busy for 22 minutes. The
 longest single jobs (a top-level build on two threads, about 4 minutes, the
-window-4 proof, about 6, and the S/N target script, about 4) are far shorter,
+window-4 proof, about 9, and the S/N target script, about 4) are shorter,
 so we expect about 25 minutes for the whole run on an idle 8-core machine,
 against the 54 that the earlier run, with every row under both simulators and
 the steps one after another, took there.
