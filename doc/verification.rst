@@ -924,7 +924,8 @@ Seeds
 ``make test SEED=n`` (1 by default) gives one run seed to every random
 element of the run:
 
-* the simulator and the random start state of the DUT;
+* the simulator and the random start state, of the DUT under the simulator
+  and of the whole top-level build under Verilator;
 * the testbench (``+SEED``), which draws the source gaps, the sink
   backpressure and the AXI4-Lite response waits from it;
 * the case generator. A directed case keeps its own ``seed`` while the run
