@@ -1437,6 +1437,13 @@ the simulator, including the top-level tests that the faults name.
 ``make test`` without ``KINDS`` runs the whole list under the simulator, as
 before.
 
+Under Verilator from the random start, ``top_regs``, ``top_pulse_widths``,
+``top_reset_one_cycle``, ``top_random_s1``, ``top_pkt_first_cycle``,
+``top_pkt_reset_mid_frame``, ``fb_interleave_fixed`` and
+``fb_reset_one_cycle`` were run and pass. The whole list has not yet been run
+that way, so a row that leans on a zero start in the testbench would first
+show in CI.
+
 ``.ci/run`` gives ``make coverage`` one worker a core and the other steps
 one to three workers each, so the machine is overcommitted while the
 Verilator builds compile, and the short steps fill the gaps. A whole run has
