@@ -101,5 +101,5 @@ mutants:
 mutant-proofs:
 	@set -e; grep -v '^#' dv/mutants/proved.txt | while read id job; do \
 	    echo "prove $$id $$job"; \
-	    eqy -f -j $(JOBS) -d build/proofs/$$id/eqy $$job; \
+	    eqy -f -j $(JOBS) -d build/proofs/$$id/$$(basename $$job .eqy) $$job; \
 	done
