@@ -9,7 +9,9 @@
 # input register.
 # Run on the single-beam test build (NCHAN = 32). The faulted line and the
 # nets it reaches do not depend on the channel count, and the full build's
-# 256 channels multiply the partitions without adding a path.
+# 256 channels multiply the partitions without adding a path. Induction of
+# depth 5 takes most partitions in a fraction of PDR's time, and PDR takes
+# the rest.
 [gold]
 read_slang --no-proc -D FORMAL -D SYNTHESIS -G NCHAN=32 --top igz_norm rtl/igz_pkg.sv rtl/igz_ram_2p.sv rtl/igz_fifo.sv rtl/igz_skid.sv rtl/igz_rsqrt_table.sv rtl/igz_norm_decim.sv rtl/igz_norm_stats.sv rtl/igz_norm_quant.sv rtl/igz_norm.sv
 proc -norom
@@ -58,6 +60,10 @@ gold-nomatch u_decim.o_tag_wr_en
 gold-nomatch u_decim.o_tag_wr_data
 gold-nomatch tag_wr_en
 gold-nomatch tag_wr_data
+
+[strategy sat]
+use sat
+depth 5
 
 [strategy pdr]
 use sby

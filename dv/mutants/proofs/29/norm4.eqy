@@ -55,6 +55,10 @@ gold-nomatch u_decim.o_tag_wr_data
 gold-nomatch tag_wr_en
 gold-nomatch tag_wr_data
 
+[strategy sat]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr
