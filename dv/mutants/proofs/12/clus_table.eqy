@@ -2,8 +2,10 @@
 # and could only OR in idx_t'(ENTRIES). ENTRIES is a power of two, so that
 # value is zero and the result never changes. Every register is a match
 # point, so each partition is a cone of logic between registers. Partitions
-# are taken a net at a time rather than a bit at a time, and induction of
-# depth 5 runs before PDR, which keeps the job to a few hundred short runs.
+# are taken a net at a time rather than a bit at a time, which keeps the job
+# to about 120 short runs. PDR is used because its solver merges the logic
+# that gold and gate share, where induction by the built-in SAT solver took
+# minutes on a single comparator cone.
 # The encoder does not depend on BEAMS, so the single-beam build is compared.
 [gold]
 read_slang --no-proc -D FORMAL -D SYNTHESIS --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_table.sv
@@ -18,10 +20,6 @@ prep -flatten -top igz_clus_table
 
 [collect *]
 join *
-
-[strategy sat]
-use sat
-depth 5
 
 [strategy pdr]
 use sby
