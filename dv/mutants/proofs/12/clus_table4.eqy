@@ -3,6 +3,8 @@
 # flops. Kept as memories at this build, the entry fields read into the
 # earliest-first leaves were taken for conflicting matches, and leaving
 # those leaves unmatched gave a false difference on the parked context.
+# PDR needs a clause per bit to hold a parked bank, so induction runs first,
+# for at most a minute a partition, and PDR takes what it leaves.
 [gold]
 read_slang --no-proc -D FORMAL -D SYNTHESIS -G BEAMS=4 --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_table.sv
 proc -norom
@@ -18,6 +20,11 @@ memory_map
 
 [collect *]
 join *
+
+[strategy sat]
+use sat
+depth 5
+timeout 60
 
 [strategy pdr]
 use sby
