@@ -1490,10 +1490,11 @@ pass, and row 46 was proved on the four-beam test build. The files of rows
 Row 12 lets the one-hot encoder of ``igz_clus_table`` read one bit past the
 end of its input. That bit is out of range, and the only value it could add,
 ``idx_t'(ENTRIES)``, is zero because ENTRIES is a power of two, so no port
-can show the fault in two-state or four-state simulation. After the beam banks moved into
-``igz_clus_park`` we proved it on that final file by PDR, at the single-beam
-build (124 partitions, 5 minutes 45 seconds, two jobs) and at BEAMS = 4
-with the parking unit as a black box (174 partitions, 6 minutes 2 seconds).
+can show the fault in two-state or four-state simulation. After the beam
+banks moved into ``igz_clus_park`` we proved it on that final file by PDR,
+at the single-beam build (124 partitions, 5 minutes 45 seconds, two jobs)
+and at BEAMS = 4 with the parking unit as a black box (174 partitions,
+6 minutes 2 seconds).
 
 Row 29 sets ``warm_log_r`` to all ones in reset. The value lasts until the
 first clock after reset, and until then the input register, reset with it,
