@@ -403,3 +403,106 @@ changes, and against the budgets. Test names are those of
        and 1.27 at DECIM 8. The interface specification gives these limits.
      - ``fb_pkt_held_decim1``, ``fb_pkt_held_decim8`` (trigger bounds
        checked)
+
+Packet deadlines and requantization dither
+------------------------------------------
+
+Two changes since the four-beam build were reviewed in the same way by one
+reviewer with no part in them, working from the interface specification and
+the normalization note alone. The first row is the fault that started the
+deadline change. The review then found RV-1 to RV-8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - HT-1
+     - The packet source pauses for longer than ``FE_TIMEOUT`` and resumes
+       with its numbering unchanged, or one early packet sets off a slide
+       with ``FE_TIMEOUT`` under ``FE_PERIOD``. The hold deadlines then run
+       ahead of the source, and every later packet is dropped as late and
+       replaced by a fill until the fill limit (95 to 180 real spectra lost
+       in one random case).
+     - high
+     - Numbers filled by the running fill run (``E - R``) count as late, and
+       a late packet restarts the last interval of the deadline chain of
+       ``E``, as the stream watchdog restarts on an arrival.
+     - ``top_pkt_pause_2t``, ``top_pkt_pause_5t``, ``top_pkt_pause_20t``,
+       ``top_pkt_early_slide``, ``fb_pkt_pause2``, ``fb_pkt_pause5``,
+       ``fb_pkt_pause20``, ``fb_pkt_pause_two_beams``,
+       ``fb_pkt_early_slide``, the ``prx_win`` and ``prx_beams`` unit
+       benches, the window proofs
+   * - RV-1
+     - A cluster waits for data when the source pauses with ``T = P`` at
+       DECIM 1. Three fills are made, then the source's own numbers arrive
+       late and each restarts the deadline, so the next sample reaches the
+       search 2.5 periods later than a fill would have, and the trigger comes
+       about 1.3 periods past ``W + 8``.
+     - medium
+     - None in this release. The stream watchdog behaves the same way, and
+       the bound is stated for an input at its nominal period. Listed as a
+       known issue.
+     - not tested
+   * - RV-2
+     - A late duplicate of a number already sent as data restarts the
+       deadline. A duplicate just before the deadline of a lost ``E`` delays
+       its fill by up to ``FE_PERIOD + FE_TIMEOUT``, and stale copies that
+       keep coming once per interval after the source has stopped keep
+       ``E`` from falling overdue, so no fill and no resynchronization come
+       while they last.
+     - medium
+     - None in this release (a restart only for numbers of the fill run would
+       close it). The interface specification states the cost. Listed as a
+       known issue.
+     - not tested
+   * - RV-3
+     - A restart puts the deadline of ``E`` one period after the late packet
+       however far below ``E`` it is. If the source resumes and its next
+       packet is lost, ``E`` can be filled before its packet arrives on the
+       source's schedule.
+     - low
+     - None. It costs one fill after a pause combined with a loss. Listed.
+     - not tested
+   * - RV-4
+     - The single-beam text allows about 3.2 decimated periods of hold at
+       DECIM 1, while the latency budget (``W``, 3 for the batch, 0.1 and up
+       to 2.7 for the sweep) leaves about 2.2, as the four-beam text gives.
+     - medium
+     - Not resolved in this release: the two figures have not been
+       reconciled. Listed as a known issue.
+     - not tested
+   * - RV-5
+     - The text said that ``R`` keeps its value while the hold timeout is
+       off, which could be read as data not clearing it.
+     - low
+     - The interface specification now says that a packet sent as data
+       clears ``R`` also while the hold timeout is off, as model and RTL do.
+     - the ``prx_win`` unit bench
+   * - RV-6
+     - A channel of zero power that ``DEAD_FLOOR`` does not mark has a tiny
+       variance and a very large gain, so the dither turned it into
+       full-scale noise that cost 17% of the S/N of a pulse on the test
+       build.
+     - medium
+     - Channels of variance under one input unit squared get no dither.
+     - ``top_stuck_channel``, the ``norm4`` unit bench
+   * - RV-7
+     - A dither term of ``9 c`` stays constant along a dispersion track that
+       steps 11 samples per channel, giving a bias of up to 0.33 sigma in
+       the width-1 sum on such a track.
+     - low
+     - The channel term is bit-reversed, so no track with a constant step
+       keeps the dither constant.
+     - the ``norm4`` unit bench, model tests
+   * - RV-8
+     - The dither was said to average zero, but it averages +1/32 of an input
+       unit.
+     - low
+     - The normalization note now says that the floor of ``d >> 12`` takes
+       this back on average. No logic change.
+     - none needed
