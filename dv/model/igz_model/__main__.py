@@ -23,6 +23,11 @@ def main(argv=None):
     snr.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of full4, pulses per beam")
     snr.add_argument("--jobs", type=int, default=0, help="processes of the four-beam run, all cores by default")
 
+    budget = sub.add_parser("snr-budget", help="S/N loss of every stage of the chain, never fails")
+    budget.add_argument("--seed", type=int, nargs="+", default=[7, 8, 9], help="pulse seeds of snr-target")
+    budget.add_argument("--beams", type=int, choices=(1, 4), default=1)
+    budget.add_argument("--jobs", type=int, default=3)
+
     rfi = sub.add_parser("rfi-target", help="detection and false candidates under RFI")
     rfi.add_argument("--pulses", type=int, default=100)
     rfi.add_argument("--spectra", type=int, default=50000)
@@ -80,6 +85,10 @@ def main(argv=None):
         from .targets4 import snr_target4
 
         return snr_target4(args.pulses, args.seed, workers=args.jobs or None)
+    if args.command == "snr-budget":
+        from .budget import snr_budget
+
+        return snr_budget(args.seed, args.beams, args.jobs)
     if args.command == "rfi-target" and args.beams == 4:
         from .targets4 import rfi_target4
 

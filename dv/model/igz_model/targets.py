@@ -109,12 +109,20 @@ SNR_STAGES = ("box", "norm", "requant", "dedisp", "estimate", "model")
 
 
 class NormProbe:
-    """Keeps the normalized power before requantization and the sample of every time."""
+    """Keeps the normalized power before requantization and the sample of every time.
+
+    z uses the model's own statistics. zf uses statistics kept in floating
+    point with the model's weights, and fq is zf requantized in floating point.
+    """
 
     def __init__(self, norm):
         self.inner = norm
         self.z = {}
         self.q = {}
+        self.zf = {}
+        self.fq = {}
+        self.float_mean = None
+        self.float_var = None
 
     def __getattr__(self, name):
         return getattr(self.inner, name)
@@ -125,13 +133,32 @@ class NormProbe:
         var = norm.var.copy()
         sample = norm.push(spectrum)
         if sample is not None and not sample.fill:
-            if norm.j - 1 >= 2:
+            j = norm.j - 1
+            if j >= 2:
                 z = (sample.power - mean / 2.0**16) / np.sqrt(np.maximum(var, 1) / 2.0**20)
             else:
                 z = np.zeros(norm.nchan)
             self.z[sample.t] = np.where(sample.power == 0, 0.0, z)
             self.q[sample.t] = sample.q.astype(float)
+            self._float_stage(sample, j)
         return sample
+
+    def _float_stage(self, sample, j):
+        plan = sample.plan
+        power = sample.power.astype(float)
+        if j == 0 or self.float_mean is None:
+            zf = np.zeros(power.shape)
+            self.float_mean = power.copy()
+            self.float_var = np.zeros(power.shape)
+        else:
+            zf = (power - self.float_mean) / np.sqrt(np.maximum(self.float_var, 1e-9)) if j >= 2 else np.zeros(power.shape)
+            weight = 2.0 ** -min(plan.norm_shift, (j + 1).bit_length() - 1)
+            diff = power - self.float_mean
+            self.float_mean += weight * diff
+            self.float_var += weight * (diff * diff - self.float_var)
+        zf = np.where(sample.power == 0, 0.0, zf)
+        self.zf[sample.t] = zf
+        self.fq[sample.t] = np.clip(np.floor(plan.norm_gain / 4096.0 * zf + 0.5), Q_MIN, Q_MAX)
 
 
 class ExcisionProbe:
@@ -233,8 +260,9 @@ def channel_sigma(data, start):
     return {w: float(np.sqrt(np.sum(np.var(csum[w:] - csum[:-w], axis=0)))) for w in BOXCARS}
 
 
-def estimate_snr(series, state, group, at):
-    """Best S/N of a pulse at its own trial with the noise estimate of the S/N stage."""
+def estimate_snr(series, state, group, at, sigma=None):
+    """Best S/N of a pulse at its own trial with the reference of the S/N stage, over
+    its noise estimate, or over the given true deviation per width (Q.6 units)."""
     csum = np.concatenate([[0.0], np.cumsum(series)])
     best = 0.0
     for code, width in enumerate(BOXCARS):
@@ -242,18 +270,24 @@ def estimate_snr(series, state, group, at):
             ref, dev, ready = state[end & ~(P.LANES - 1)]
             if ready[group] and dev[group, code] > 0:
                 value = (csum[end + 1] - csum[end + 1 - width]) * 64 - ref[group, code]
-                best = max(best, value / dev[group, code])
+                best = max(best, value / (dev[group, code] if sigma is None else 64.0 * sigma[width]))
     return best
 
 
+def deviation_ratio(state, group, at, sigma):
+    """Deviation in force at the pulse over the true deviation of the quantized stage, per width."""
+    _, dev, _ = state[at & ~(P.LANES - 1)]
+    return [dev[group, code] / (64.0 * sigma[width]) for code, width in enumerate(BOXCARS)]
+
+
 def noise_sigma(sky, plan, nchan, start):
-    """Boxcar noise after normalization and after requantization, from the same sky without pulses."""
+    """Boxcar noise of every normalized stage, from the same sky without pulses."""
     norm = NormProbe(Normalizer(nchan, P.Counters()))
     norm.set_pending(plan)
     for row in range(sky.n):
         powers = np.clip(np.round(sky.data[row]), 0, 255).astype(np.uint8)
         norm.push(Spectrum(count=row, powers=powers, fill=False, resync=False, cycle=0, source=row))
-    return (channel_sigma(stacked(norm.z, sky.n, nchan), start), channel_sigma(stacked(norm.q, sky.n, nchan), start))
+    return {name: channel_sigma(stacked(getattr(norm, name), sky.n, nchan), start) for name in ("z", "q", "zf", "fq")}
 
 
 def print_budget(rows, stages, key, label="width"):
@@ -308,9 +342,8 @@ def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
     unquantized = sky.data + sky.signal
     n = sky.n
     sigma_true = {w: math.sqrt(nchan * w) for w in BOXCARS}
-    sigma_norm, sigma_quant = noise_sigma(sky, applied, nchan, start)
-    normalized = stacked(search.norm.z, n, nchan)
-    quantized = stacked(search.norm.q, n, nchan)
+    sigma = noise_sigma(sky, applied, nchan, start)
+    data = {name: stacked(getattr(search.norm, name), n, nchan) for name in ("z", "q", "zf", "fq")}
     dedispersed = search.det.series(n, ndm)
     model_delays = P.delay_table(applied)
     out = []
@@ -318,13 +351,20 @@ def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
         ideal = matched_filter_snr(unquantized, sky.mean, sky.sigma, delays, width, at - 1, at + 2)
         near = (hit_t >= at - 3) & (hit_t <= at + 18)
         peak = float(hit_snr[near].max()) if near.any() else 0.0
+        own = model_delays[trial]
+        group = trial // P.DM_PER_GROUP
         stages = {
             "box": pulse_snr((unquantized - sky.mean) / sky.sigma, delays, at, sigma_true),
-            "norm": pulse_snr(normalized, delays, at, sigma_norm),
-            "requant": pulse_snr(quantized, delays, at, sigma_quant),
-            "dedisp": pulse_snr(quantized, model_delays[trial], at, sigma_quant),
-            "estimate": estimate_snr(dedispersed[:, trial], search.det.state, trial // P.DM_PER_GROUP, at),
+            "norm": pulse_snr(data["z"], delays, at, sigma["z"]),
+            "requant": pulse_snr(data["q"], delays, at, sigma["q"]),
+            "dedisp": pulse_snr(data["q"], own, at, sigma["q"]),
+            "estimate": estimate_snr(dedispersed[:, trial], search.det.state, group, at),
             "model": peak,
+            "delay": pulse_snr((unquantized - sky.mean) / sky.sigma, own, at, sigma_true),
+            "fnorm": pulse_snr(data["zf"], own, at, sigma["zf"]),
+            "fquant": pulse_snr(data["fq"], own, at, sigma["fq"]),
+            "truedev": estimate_snr(dedispersed[:, trial], search.det.state, group, at, sigma["q"]),
+            "deviation": deviation_ratio(search.det.state, group, at, sigma["q"]),
         }
         out.append((seed, at, trial, width, ideal, peak, stages))
     return out
