@@ -172,6 +172,7 @@ module igz_norm
   logic [VAR_W-1:0] var_s2;
   logic [VAR_W-1:0] var_s3;
   logic signed [D4_W-1:0] d4_s4;
+  logic d4_up_s4;
   dpower_t power_s12;
   logic dead_s12;
   logic [BEAMS*NCHAN-1:0] dead;
@@ -203,6 +204,7 @@ module igz_norm
       .o_var_s2        (var_s2),
       .o_var_s3        (var_s3),
       .o_d4_s4         (d4_s4),
+      .o_d4_up_s4      (d4_up_s4),
       .i_wr_en         (ram_wr_en),
       .i_wr_addr       (ram_wr_addr),
       .o_power_s12     (power_s12),
@@ -215,7 +217,10 @@ module igz_norm
       .i_var_s2  (var_s2),
       .i_var_s3  (var_s3),
       .i_d4_s4   (d4_s4),
+      .i_d4_up_s4(d4_up_s4),
       .i_gain_s4 (tag_r[st_tag_r[4]].gain),
+      .i_time_s4 (tag_r[st_tag_r[4]].t[3:0]),
+      .i_chan_s4 (st_ch_r[4][3:0]),
       .o_q_s12   (q_s12),
       .o_clip_s12(clip_s12)
   );
@@ -321,10 +326,11 @@ module igz_norm
       o_samp_valid |-> (32'(o_samp.beam) < BEAMS));
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
+  // The bound of d4 keeps the dithered difference, up to 8 away, within 16 bits
   a_d4_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       st_valid_r[4] && !tag_r[st_tag_r[4]].fill && !tag_r[st_tag_r[4]].init |->
-      (d4_s4 != 16'sh8000));
+      (d4_s4 >= -16'sd32640) && (d4_s4 <= 16'sd32640));
 
   // The same channel of a beam never comes back while its write is pending,
   // and a sample's tags are never overwritten while its channels are in flight

@@ -2,21 +2,28 @@
 module igz_norm_quant
   import igz_pkg::*;
 #(
-    localparam int unsigned PARAM_W = 16,
-    localparam int unsigned VAR_W   = 42,
-    localparam int unsigned D4_W    = 16
+    localparam int unsigned PARAM_W  = 16,
+    localparam int unsigned VAR_W    = 42,
+    localparam int unsigned D4_W     = 16,
+    localparam int unsigned DITHER_W = 4
 ) (
-    input  logic                      i_clk,
+    input  logic                       i_clk,
     // STATISTICS AND GAIN
-    input  logic        [  VAR_W-1:0] i_var_s2,   // stored variance
-    input  logic        [  VAR_W-1:0] i_var_s3,
-    input  logic signed [   D4_W-1:0] i_d4_s4,    // P - mean, 4 fraction bits
-    input  logic        [PARAM_W-1:0] i_gain_s4,  // tag field, a stage before its use
+    input  logic        [   VAR_W-1:0] i_var_s2,    // stored variance
+    input  logic        [   VAR_W-1:0] i_var_s3,
+    input  logic signed [    D4_W-1:0] i_d4_s4,     // P - mean, 4 fraction bits
+    input  logic                       i_d4_up_s4,  // d4 was rounded up
+    input  logic        [ PARAM_W-1:0] i_gain_s4,   // tag field, a stage before its use
+    // DITHER PATTERN
+    input  logic        [DITHER_W-1:0] i_time_s4,   // sample time, low bits
+    input  logic        [DITHER_W-1:0] i_chan_s4,   // channel in its beam, low bits
     // SAMPLE, STAGE 12
-    output q_t                        o_q_s12,
-    output logic                      o_clip_s12
+    output q_t                         o_q_s12,
+    output logic                       o_clip_s12
 );
 
+  localparam int unsigned OFFSET_W = DITHER_W + 1;
+  localparam int signed DITHER_BIAS = 7;
   localparam int unsigned MSB_W = 6;
   localparam int unsigned TABLE_FRAC = 7;
   localparam int unsigned INDEX_W = TABLE_FRAC + 1;
@@ -37,12 +44,14 @@ module igz_norm_quant
   // STAGES 2 TO 12: REQUANTIZATION
   // ==========================================================================
   // Values that ride along until they are replaced
-  logic signed [D4_W-1:0] d4_r[5:7];
+  logic signed [D4_W-1:0] e_r[6:7];  // dithered difference
   logic [SH_W-1:0] sh_r[4:10];
 
   // Working values, by stage
   logic [MSB_W-1:0] s3_msb_r;
   logic [INDEX_W-1:0] s4_index_r;
+  logic signed [D4_W-1:0] s5_d4_r;
+  logic signed [OFFSET_W-1:0] s5_offset_r;  // r - 7 - d[11], -8 to 8
   logic [RSQRT_W-1:0] s5_rsqrt_r;
   logic [PARAM_W-1:0] s5_gain_r;
   logic [GFULL_W-1:0] s6_gain_part_r[G_PARTS];
@@ -61,6 +70,7 @@ module igz_norm_quant
   logic [VAR_W-1:0] s3_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RSQRT_W-1:0] s4_rsqrt;
+  logic [DITHER_W-1:0] s4_dither;
   logic [GFULL_W-1:0] s6_gain_full;
   logic signed [Y_W-1:0] s8_y;
   logic signed [Y_W-1:0] s10_qr;
@@ -86,6 +96,9 @@ module igz_norm_quant
       .o_value(s4_rsqrt)
   );
 
+  // Stage 4: dither, 5 t + 9 c modulo 16
+  assign s4_dither = (i_time_s4 << 2) + i_time_s4 + (i_chan_s4 << 3) + i_chan_s4;
+
   // Stages 6 and 8: the products are formed from slices a stage earlier
   always_comb begin
     s6_gain_full = GFULL_W'(2 ** (GAIN_DROP - 1));
@@ -106,10 +119,7 @@ module igz_norm_quant
   assign s11_low  = (s11_qr_r < Y_W'(Q_MIN));
   always_ff @(posedge i_clk) begin
     // Ride-along values and tag fields
-    d4_r[5] <= i_d4_s4;
-    for (int unsigned k = 6; k <= 7; k++) begin
-      d4_r[k] <= d4_r[k-1];
-    end
+    e_r[7] <= e_r[6];
     for (int unsigned k = 5; k <= 10; k++) begin
       sh_r[k] <= sh_r[k-1];
     end
@@ -124,8 +134,17 @@ module igz_norm_quant
 
     // Stage 4 to 5
     s5_rsqrt_r <= s4_rsqrt;
+    s5_d4_r <= i_d4_s4;
+    s5_offset_r <= $signed(
+        {1'b0, s4_dither}
+    ) - $signed(
+        OFFSET_W'(DITHER_BIAS)
+    ) - $signed(
+        {DITHER_W'(0), i_d4_up_s4}
+    );
 
     // Stage 5 to 6
+    e_r[6] <= s5_d4_r + D4_W'(s5_offset_r);
     for (int unsigned k = 0; k < G_PARTS; k++) begin
       s6_gain_part_r[k] <= s5_gain_r * SLICE_W'(s5_rsqrt_r >> (SLICE_W * k));
     end
@@ -135,7 +154,7 @@ module igz_norm_quant
 
     // Stage 7 to 8
     for (int unsigned k = 0; k < Y_PARTS; k++) begin
-      s8_y_part_r[k] <= Y_W'(d4_r[7] * $signed({1'b0, SLICE_W'(s7_g_r >> (SLICE_W * k))}));
+      s8_y_part_r[k] <= Y_W'(e_r[7] * $signed({1'b0, SLICE_W'(s7_g_r >> (SLICE_W * k))}));
     end
 
     // Stage 8 to 9

@@ -26,6 +26,7 @@ module igz_norm_stats
     output logic [VAR_W-1:0] o_var_s2,  // stored variance
     output logic [VAR_W-1:0] o_var_s3,
     output logic signed [D4_W-1:0] o_d4_s4,  // P - mean, 4 fraction bits
+    output logic o_d4_up_s4,  // d4 was rounded up
     // STATE WRITE, STAGE 12
     input logic i_wr_en,
     input logic [STATE_ADDR_W-1:0] i_wr_addr,
@@ -76,6 +77,7 @@ module igz_norm_stats
   // Working values, by stage
   logic signed [DIFF_W-1:0] s3_diff_r;
   logic signed [D4_W-1:0] s4_d4_r;
+  logic s4_d4_up_r;
   logic signed [DIFF_W-1:0] s4_mean_pre_r;
   mean_t s5_mean_step_r;  // modulo 2^MEAN_W, where the updated mean lies
   logic [MAG_W-1:0] s5_mag_r;
@@ -154,6 +156,7 @@ module igz_norm_stats
 
     // Stage 3 to 4
     s4_d4_r <= D4_W'(s3_diff_round >>> D4_DROP);
+    s4_d4_up_r <= s3_diff_r[D4_DROP-1];
     s4_mean_pre_r <= s3_diff_r + $signed(DIFF_W'(half_r[3]));
 
     // Stage 4 to 5
@@ -195,6 +198,7 @@ module igz_norm_stats
   assign o_var_s2 = var_r[2];
   assign o_var_s3 = var_r[3];
   assign o_d4_s4 = s4_d4_r;
+  assign o_d4_up_s4 = s4_d4_up_r;
   assign o_power_s12 = p_r[STAGES];
   assign o_dead_s12 = s12_dead_r;
 
