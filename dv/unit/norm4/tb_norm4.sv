@@ -195,6 +195,14 @@ module tb_norm4;
   sample_t ref_out_q[BEAMS][$];
   int unsigned free_at[BEAMS][$];
 
+  // Reference statistics and requantization, kept per beam
+  plan_t m_plan;
+  int unsigned m_j[BEAMS];
+  longint m_mean[BEAMS][NCHAN];
+  longint m_var[BEAMS][NCHAN];
+  longint m_under[BEAMS][NCHAN];
+  sample_t norm_expect_q[BEAMS][$];
+
   // Statistics of the runs
   int unsigned n_samples[BEAMS];
   int unsigned n_ref_compared;
@@ -207,6 +215,9 @@ module tb_norm4;
   int unsigned n_pairs_back_to_back;
   int unsigned n_resync_mid_group;
   int unsigned n_lane0_again;  // lane 0 restarted inside a batch that holds its slot
+  int unsigned n_q_compared;
+  int unsigned n_q_nonzero;
+  int unsigned n_q_clipped;
 
   task automatic fail(string text);
     errors++;
@@ -216,6 +227,80 @@ module tb_norm4;
   // ==========================================================================
   // REFERENCE OF ONE SPECTRUM
   // ==========================================================================
+  function automatic longint round_shift(longint value, int unsigned shift);
+    return (shift == 0) ? value : (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint rsqrt_of(int unsigned index);
+    real m;
+    m = (1.0 + ((index % 128) + 0.5) / 128.0) * ((index >= 128) ? 2.0 : 1.0);
+    return longint'($floor(65536.0 / $sqrt(m) + 0.5));
+  endfunction
+
+  // Updates the statistics of every channel of a non-fill sample and returns
+  // its requantized samples, zero where no variance exists yet or the channel
+  // is dead after the sample
+  function automatic void model_statistics(int unsigned b, inout sample_t e);
+    int unsigned j;
+    int unsigned shift;
+    int unsigned shift_max;
+    j = m_j[b];
+    shift_max = (m_plan.norm_shift > 12) ? 12 : m_plan.norm_shift;
+    shift = 0;
+    while ((shift < shift_max) && ((j + 1) >= (1 << (shift + 1)))) shift++;
+    for (int unsigned c = 0; c < NCHAN; c++) begin
+      longint p;
+      longint d;
+      longint d4;
+      longint mean_new;
+      longint var_new;
+      longint under_new;
+      bit dead;
+      p  = e.power[c];
+      d  = p * 65536 - m_mean[b][c];
+      d4 = (d + 2048) >>> 12;
+      if (j == 0) begin
+        mean_new  = p * 65536;
+        var_new   = 0;
+        under_new = 0;
+      end else begin
+        mean_new = m_mean[b][c] + round_shift(d, shift);
+        var_new  = m_var[b][c] + round_shift(d4 * d4 * 4096 - m_var[b][c], shift);
+        if (var_new < longint'(m_plan.dead_floor) * (longint'(1) << 20)) begin
+          under_new = (m_under[b][c] == 65535) ? 65535 : m_under[b][c] + 1;
+        end else begin
+          under_new = 0;
+        end
+      end
+      dead = (j >= 1) && (var_new < longint'(m_plan.dead_floor) * (longint'(1) << 20)) &&
+          (under_new >= m_plan.dead_spectra);
+      e.q[c] = '0;
+      if ((j >= 2) && !dead) begin
+        int unsigned n;
+        int unsigned f;
+        longint g;
+        longint r;
+        longint diff;
+        longint qr;
+        n = 0;
+        for (int unsigned k = 0; k < 42; k++) begin
+          if (m_var[b][c][k]) n = k;
+        end
+        f = (n >= 7) ? ((m_var[b][c] >> (n - 7)) & 127) : ((m_var[b][c] << (7 - n)) & 127);
+        g = (longint'(m_plan.norm_gain) * rsqrt_of(128 * (n % 2) + f) + 8192) >>> 14;
+        r = (5 * longint'(e.t[3:0]) + 9 * c) % 16;
+        diff = (d >>> 12) + r - 7;
+        qr = (diff * g + (longint'(1) <<< (8 + n / 2 - 1))) >>> (8 + n / 2);
+        if (qr > 7 || qr < -8) n_q_clipped++;
+        e.q[c] = (qr > 7) ? 4'sd7 : (qr < -8) ? -4'sd8 : q_t'(qr);
+      end
+      m_mean[b][c]  = mean_new;
+      m_var[b][c]   = var_new;
+      m_under[b][c] = under_new;
+    end
+    m_j[b] = (j == 4095) ? 4095 : j + 1;
+  endfunction
+
   // Applied in input order when a spectrum has entered the four-beam norm,
   // with taker set if norm took the pending plan at it.
   task automatic model_spectrum(spectrum_t s, bit taker);
@@ -250,6 +335,7 @@ module tb_norm4;
         end
       end
       m_decim = next_plan.decim;
+      m_plan = next_plan;
       m_epoch = !m_epoch;
       m_plan_valid = 1'b1;
     end
@@ -258,6 +344,7 @@ module tb_norm4;
     restart_now = group_start && (m_regroup[b] || s.resync || (taker && decim_change));
     if (s.resync && (m_phase[b] != 0)) n_resync_mid_group++;
     if (group_start) begin
+      if (restart_now) m_j[b] = 0;
       m_phase[b] = 0;
       m_grp_fill[b] = 1'b0;
       m_grp_restart[b] = restart_now;
@@ -284,7 +371,10 @@ module tb_norm4;
       e.fill = m_grp_fill[b];
       e.count = m_grp_count[b];
       for (int unsigned c = 0; c < NCHAN; c++) e.power[c] = e.fill ? 0 : m_acc[b][c];
+      for (int unsigned c = 0; c < NCHAN; c++) e.q[c] = '0;
+      if (!e.fill) model_statistics(b, e);
       expect_q[b].push_back(e);
+      norm_expect_q[b].push_back(e);
       m_rflag[b] = e.restart;
       if (m_t[b][1:0] == 2'b11) m_open[b] = 1'b0;
       m_t[b]++;
@@ -615,6 +705,47 @@ module tb_norm4;
     if (compare_ref) dut_q[b].push_back(got);
   endtask
 
+  // Requantized samples at the four-beam norm output, against the reference
+  int unsigned norm_chan[BEAMS];
+  q_t norm_row[BEAMS][NCHAN];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < BEAMS; b++) norm_chan[b] = 0;
+    end else if (norm_valid && norm_ready && (norm_samp.beam < BEAMS)) begin
+      int unsigned b;
+      int unsigned c;
+      b = norm_samp.beam;
+      c = norm_samp.first ? 0 : norm_chan[b];
+      norm_row[b][c] = norm_samp.q;
+      if (norm_samp.last) begin
+        sample_t want;
+        norm_chan[b] = 0;
+        if (norm_expect_q[b].size() == 0) begin
+          fail($sformatf("beam %0d t %0d: norm sample not expected", b, norm_samp.t));
+        end else begin
+          want = norm_expect_q[b].pop_front();
+          for (int unsigned k = 0; k < NCHAN; k++) begin
+            n_q_compared++;
+            if (norm_row[b][k] != 0) n_q_nonzero++;
+            if (norm_row[b][k] != want.q[k]) begin
+              fail($sformatf(
+                   "beam %0d t %0d channel %0d: q %0d, expected %0d",
+                   b,
+                   want.t,
+                   k,
+                   norm_row[b][k],
+                   want.q[k]
+                   ));
+            end
+          end
+        end
+      end else begin
+        norm_chan[b] = c + 1;
+      end
+    end
+  end
+
   // Single-beam outputs, and the comparison with the four-beam output
   for (genvar b = 0; b < BEAMS; b++) begin : g_ref_out
     sample_t cur;
@@ -769,6 +900,7 @@ module tb_norm4;
       m_open[b] = 1'b0;
       m_out[b] = 0;
       expect_q[b].delete();
+      norm_expect_q[b].delete();
       ref_q[b].delete();
       dut_q[b].delete();
       ref_out_q[b].delete();
@@ -804,6 +936,10 @@ module tb_norm4;
       if (expect_q[b].size() != 0) begin
         fail($sformatf("run %s: beam %0d, %0d samples never came out", name, b, expect_q[b].size()
              ));
+      end
+      if (norm_expect_q[b].size() != 0) begin
+        fail($sformatf(
+             "run %s: beam %0d, %0d samples never left norm", name, b, norm_expect_q[b].size()));
       end
       if (compare_ref && ((dut_q[b].size() != 0) || (ref_out_q[b].size() != 0))) begin
         fail($sformatf(
@@ -948,6 +1084,9 @@ module tb_norm4;
         n_withheld_stall, n_sk_flags, n_impulses, n_pairs_back_to_back);
     $display("cycles a beam waited for a staging slot %0d", n_no_credit);
     if (n_no_credit == n_withheld_stall) fail("no beam ran out of slots while they came back");
+    $display("q compared with the reference %0d, nonzero %0d, clipped %0d", n_q_compared,
+             n_q_nonzero, n_q_clipped);
+    if (n_q_nonzero == 0) fail("every q compared was zero");
     $display("resynchronizations inside a group %0d, lane 0 restarted in an open batch %0d",
              n_resync_mid_group, n_lane0_again);
     if (n_lane0_again == 0) fail("lane 0 never restarted inside an open batch");
