@@ -135,13 +135,7 @@ module igz_norm_quant
     // Stage 4 to 5
     s5_rsqrt_r <= s4_rsqrt;
     s5_d4_r <= i_d4_s4;
-    s5_offset_r <= $signed(
-        {1'b0, s4_dither}
-    ) - $signed(
-        OFFSET_W'(DITHER_BIAS)
-    ) - $signed(
-        {DITHER_W'(0), i_d4_up_s4}
-    );
+    s5_offset_r <= OFFSET_W'(s4_dither) - OFFSET_W'(DITHER_BIAS) - OFFSET_W'(i_d4_up_s4);
 
     // Stage 5 to 6
     e_r[6] <= s5_d4_r + D4_W'(s5_offset_r);
