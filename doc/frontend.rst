@@ -567,12 +567,14 @@ index is ``i = 128 p + f`` and the table holds, for ``i`` from 0 to 255,
    RSQRT(i) = floor(2^16 / sqrt(m(i)) + 0.5)        16 bits, 32,800 to 65,408
 
 ``rtl/tables/gen_rsqrt_table.py`` writes this table. The variance is
-``m * 2^(2h)`` with ``h = floor(n / 2) - 10``. With ``t`` the sample time and
-``c`` the channel (0 to ``NCHAN - 1``, within its beam), the sample is
+``m * 2^(2h)`` with ``h = floor(n / 2) - 10``. With ``t`` the sample time,
+``c`` the channel (0 to ``NCHAN - 1``, within its beam) and ``b`` the four
+low bits of ``c`` in reverse order (``b[3:0] = c[0:3]``), the sample is
 
 .. code-block:: text
 
-   r  = (5 t + 9 c) mod 16                        dither, 4 bits
+   r  = 7                      if V < 2^20        no dither
+   r  = (5 t + b) mod 16       otherwise          dither, 4 bits
    e  = (d >> 12) + r - 7                         signed, |e| <= 32,648
    g  = (NORM_GAIN * RSQRT(i) + 2^13) >> 14       unsigned, 18 bits
    y  = e * g                                     signed
@@ -582,7 +584,8 @@ index is ``i = 128 p + f`` and the table holds, for ``i`` from 0 to 255,
 
 This is ``round(NORM_GAIN * (P + u - mean) / sqrt(variance))`` with the gain
 within 0.2% (the table's resolution) and a dither ``u`` that takes 16 values
-1/16 apart between -0.5 and +0.5 and averages to zero. With the reset
+1/16 apart between -0.5 and +0.5. ``u`` averages +1/32, which the floor of
+``d >> 12`` takes back on average. With the reset
 ``NORM_GAIN`` of 3.0 the step is one third of the channel's standard
 deviation. The statistics use ``d4`` and never see the dither.
 
@@ -593,9 +596,17 @@ mean crosses an integer, so it acts as slow noise in every channel and adds to
 the variance of a boxcar of ``w`` samples in proportion to ``w``. It is worst
 when a step spans a whole number of input units, as at gain 2.0 on a sky of
 standard deviation 8, where it cost 2 to 4% of the S/N at widths 8 to 16. The
-dither adds white noise of 1/12 of an input unit squared instead. ``r`` takes
+dither adds noise of 1/12 of an input unit squared instead. ``r`` takes
 every value once in 16 successive samples of a channel, and once in every 16
-successive channels of a sample.
+channels of a sample from a multiple of 16. The channel term is bit-reversed
+so that no dispersion track with a constant step in samples per channel keeps
+``r`` constant, which a term linear in ``c`` would do at one step.
+
+A channel whose stored variance is under one input unit squared gets no
+dither. Such a channel carries constant or nearly constant power (a zeroed or
+stuck input that ``DEAD_FLOOR`` has not marked), and its tiny variance makes
+the gain so large that a dither would turn it into full-scale noise in
+every sample.
 
 The output of a channel at one sample is:
 
