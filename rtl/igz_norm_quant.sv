@@ -24,6 +24,7 @@ module igz_norm_quant
 
   localparam int unsigned OFFSET_W = DITHER_W + 1;
   localparam int signed DITHER_BIAS = 7;
+  localparam int unsigned DITHER_MSB_MIN = 20;  // variance of one input unit squared
   localparam int unsigned MSB_W = 6;
   localparam int unsigned TABLE_FRAC = 7;
   localparam int unsigned INDEX_W = TABLE_FRAC + 1;
@@ -50,6 +51,7 @@ module igz_norm_quant
   // Working values, by stage
   logic [MSB_W-1:0] s3_msb_r;
   logic [INDEX_W-1:0] s4_index_r;
+  logic s4_dither_off_r;
   logic signed [D4_W-1:0] s5_d4_r;
   logic signed [OFFSET_W-1:0] s5_offset_r;  // r - 7 - d[11], -8 to 8
   logic [RSQRT_W-1:0] s5_rsqrt_r;
@@ -70,6 +72,7 @@ module igz_norm_quant
   logic [VAR_W-1:0] s3_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RSQRT_W-1:0] s4_rsqrt;
+  logic [DITHER_W-1:0] s4_chan_reversed;
   logic [DITHER_W-1:0] s4_dither;
   logic [GFULL_W-1:0] s6_gain_full;
   logic signed [Y_W-1:0] s8_y;
@@ -96,8 +99,17 @@ module igz_norm_quant
       .o_value(s4_rsqrt)
   );
 
-  // Stage 4: dither, 5 t + 9 c modulo 16
-  assign s4_dither = (i_time_s4 << 2) + i_time_s4 + (i_chan_s4 << 3) + i_chan_s4;
+  // Stage 4: dither, 5 t plus the bit-reversed channel, modulo 16
+  always_comb begin
+    for (int unsigned k = 0; k < DITHER_W; k++) begin
+      s4_chan_reversed[k] = i_chan_s4[DITHER_W-1-k];
+    end
+  end
+
+  // Channels of variance under one input unit squared get the bias alone,
+  // because their large gain would turn the dither into full-scale noise.
+  assign s4_dither = s4_dither_off_r ? DITHER_W'(DITHER_BIAS) :
+      (i_time_s4 << 2) + i_time_s4 + s4_chan_reversed;
 
   // Stages 6 and 8: the products are formed from slices a stage earlier
   always_comb begin
@@ -131,6 +143,7 @@ module igz_norm_quant
     // Stage 3 to 4
     s4_index_r <= {s3_msb_r[0], s3_norm[VAR_W-2-:TABLE_FRAC]};
     sh_r[4] <= SH_W'(SH_BASE) + SH_W'(s3_msb_r >> 1);
+    s4_dither_off_r <= (s3_msb_r < MSB_W'(DITHER_MSB_MIN));
 
     // Stage 4 to 5
     s5_rsqrt_r <= s4_rsqrt;
@@ -168,5 +181,31 @@ module igz_norm_quant
 
   assign o_q_s12 = s12_q_r;
   assign o_clip_s12 = s12_clip_r;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Stages hold unknown values until a channel has passed, and no valid comes
+  // this far, so the checks skip unknown values
+  logic check_s3_small;
+  logic check_s4_up_known;
+  logic check_s5_known;
+  logic signed [OFFSET_W-1:0] check_s5_undithered_r;  // -d[11]
+  assign check_s3_small = !$isunknown(i_var_s3) && (i_var_s3 < (VAR_W'(1) << DITHER_MSB_MIN));
+  assign check_s4_up_known = !$isunknown(i_d4_up_s4);
+  assign check_s5_known = !$isunknown(s5_offset_r);
+  always_ff @(posedge i_clk) begin
+    check_s5_undithered_r <= -$signed(OFFSET_W'(i_d4_up_s4));
+  end
+
+  a_offset_range :
+  assert property (@(posedge i_clk) check_s5_known |->
+      (s5_offset_r >= -OFFSET_W'(DITHER_BIAS + 1)) &&
+      (s5_offset_r <= OFFSET_W'(2 ** DITHER_W - 1 - DITHER_BIAS)));
+  a_dither_off :
+  assert property (@(posedge i_clk) check_s3_small ##1 check_s4_up_known |=>
+      (s5_offset_r == check_s5_undithered_r));
+`endif
 
 endmodule
