@@ -52,15 +52,31 @@ def round_s(value, shift):
     return (value + half) >> shift
 
 
-def dither(t, nchan):
-    """Requantization dither of every channel at sample time t, 0..15."""
-    return (5 * t + 9 * np.arange(nchan, dtype=np.int64)) & 15
+DITHER_FLOOR = 1 << 20  # one input unit squared
+
+
+def bit_reverse4(channel):
+    """The four low bits of the channel in reverse order."""
+    channel = np.asarray(channel, dtype=np.int64)
+    return ((channel & 1) << 3) | ((channel & 2) << 1) | ((channel & 4) >> 1) | ((channel & 8) >> 3)
+
+
+def dither(t, nchan, var=None):
+    """Requantization dither r of every channel at sample time t, 0..15.
+
+    With the stored variance given, a channel under one input unit squared
+    gets 7, which cancels the offset and leaves it undithered.
+    """
+    r = (5 * t + bit_reverse4(np.arange(nchan, dtype=np.int64))) & 15
+    if var is None:
+        return r
+    return np.where(np.asarray(var, dtype=np.int64) < DITHER_FLOOR, 7, r)
 
 
 def requantize(power, mean, var, norm_gain, t):
     """Unclipped qr from P and the stored mean and variance (before update)."""
     d = (power << 16) - mean
-    e = (d >> 12) + dither(t, power.shape[-1]) - 7
+    e = (d >> 12) + dither(t, power.shape[-1], var) - 7
     n = msb(var)
     f = ((var << 7) >> n) & 127
     index = 128 * (n & 1) + f

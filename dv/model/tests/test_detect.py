@@ -7,7 +7,7 @@ from igz_model.dedisp import Batch, Sweep
 from igz_model import params as P
 from igz_model.detect import Detector, boxcars, reciprocal, snr_of
 from igz_model.params import Counters
-from igz_model.norm import RSQRT, dither, msb, requantize, round_s
+from igz_model.norm import RSQRT, bit_reverse4, dither, msb, requantize, round_s
 from igz_model.rfi import RECIP, zero_dm_mean
 
 
@@ -71,14 +71,44 @@ def test_requantize_tracks_gain_over_sigma():
     mean = np.round(mean_real * 65536).astype(np.int64)
     var = np.round(sigma**2 * 2**20).astype(np.int64)
     qr = requantize(power, mean, var, 3 << 12, 5)
-    dithered = power - mean / 65536 + (dither(5, 4000) - 7.5) / 16
+    dithered = power - mean / 65536 + (dither(5, 4000, var) - 7.5) / 16
     ideal = 3.0 * dithered / sigma
     assert np.max(np.abs(qr - ideal)) <= 0.51 + 0.01 * np.max(np.abs(ideal))
 
 
 def test_dither_covers_every_value():
     assert sorted(dither(3, 16)) == list(range(16))
+    assert sorted(dither(11, 48)[32:48]) == list(range(16))
     assert sorted(int(dither(t, 40)[37]) for t in range(100, 116)) == list(range(16))
+
+
+def test_dither_channel_term_is_bit_reversed():
+    reversed_order = [0, 8, 4, 12, 2, 10, 6, 14, 1, 9, 5, 13, 3, 11, 7, 15]
+    assert list(dither(0, 16)) == reversed_order
+    assert list(dither(0, 64)[48:]) == reversed_order
+    assert list(dither(1, 16)) == [(5 + b) % 16 for b in reversed_order]
+    assert [int(bit_reverse4(c)) for c in (1, 6, 17, 255)] == [8, 6, 8, 15]
+
+    # no track of a constant step in samples per channel keeps r constant
+    channels = np.arange(16)
+    for step in range(16):
+        for start in range(16):
+            r = [int(dither(start + step * c, 16)[c]) for c in channels]
+            assert len(set(r)) > 1
+
+
+def test_dither_off_under_one_unit_squared():
+    var = np.array([0, 1, (1 << 20) - 1, 1 << 20, 1 << 30] * 4, dtype=np.int64)
+    for t in range(16):
+        r = dither(t, 20, var)
+        plain = dither(t, 20)
+        assert (r[var < (1 << 20)] == 7).all()
+        assert (r[var >= (1 << 20)] == plain[var >= (1 << 20)]).all()
+
+    # a constant power sits on the mean, so e and q stay at zero
+    power = np.full(20, 100, dtype=np.int64)
+    qr = [requantize(power, power << 16, var, 3 << 12, t) for t in range(16)]
+    assert all((q[var < (1 << 20)] == 0).all() for q in qr)
 
 
 def test_round_s():

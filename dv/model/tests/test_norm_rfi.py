@@ -100,6 +100,27 @@ def test_first_two_samples_carry_no_q_and_noise_is_requantized():
     assert abs(tail.mean()) < 0.1
 
 
+def test_constant_channel_gives_constant_q():
+    counters = P.Counters()
+    norm = Normalizer(NCHAN, counters)
+    norm.set_pending(plan())
+    rng = np.random.default_rng(5)
+    qs = []
+    for count in range(1500):
+        powers = np.clip(np.round(rng.normal(64, 8, NCHAN)), 0, 255).astype(np.uint8)
+        powers[3] = 90
+        if count >= 300:
+            powers[7] = 64
+        sample = norm.push(Spectrum(count, powers, False, False, 0, count))
+        qs.append(sample.q.copy())
+    assert not norm.dead.any()
+    assert norm.var[3] < (1 << 20) and norm.var[7] < (1 << 20)
+    tail = np.array(qs[1300:])
+    assert (tail[:, 3] == 0).all()
+    assert len(set(tail[:, 7])) == 1
+    assert tail[:, 0].std() > 2.0
+
+
 def test_dead_channel_marked_once():
     counters = P.Counters()
     norm = Normalizer(NCHAN, counters)
