@@ -288,7 +288,11 @@ module tb_norm4;
         end
         f = (n >= 7) ? ((m_var[b][c] >> (n - 7)) & 127) : ((m_var[b][c] << (7 - n)) & 127);
         g = (longint'(m_plan.norm_gain) * rsqrt_of(128 * (n % 2) + f) + 8192) >>> 14;
-        r = (5 * longint'(e.t[3:0]) + 9 * c) % 16;
+        if (m_var[b][c] < (longint'(1) << 20)) begin
+          r = 7;
+        end else begin
+          r = (5 * longint'(e.t[3:0]) + longint'({c[0], c[1], c[2], c[3]})) % 16;
+        end
         diff = (d >>> 12) + r - 7;
         qr = (diff * g + (longint'(1) <<< (8 + n / 2 - 1))) >>> (8 + n / 2);
         if (qr > 7 || qr < -8) n_q_clipped++;
