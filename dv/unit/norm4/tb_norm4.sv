@@ -218,6 +218,8 @@ module tb_norm4;
   int unsigned n_q_compared;
   int unsigned n_q_nonzero;
   int unsigned n_q_clipped;
+  int unsigned n_q_undithered;  // live samples under the floor, with P off the mean
+  int unsigned n_q_dithered_near;  // live samples from one to two units squared
 
   task automatic fail(string text);
     errors++;
@@ -292,11 +294,13 @@ module tb_norm4;
         // four low bits reversed
         if (m_var[b][c] < (longint'(1) << 20)) begin
           r = 7;
+          if (d4 != 0) n_q_undithered++;
         end else begin
+          if (m_var[b][c] < (longint'(1) << 21)) n_q_dithered_near++;
           r = (5 * longint'(e.t[3:0]) + longint'({c[0], c[1], c[2], c[3]})) % 16;
         end
         diff = (d >>> 12) + r - 7;
-        qr = (diff * g + (longint'(1) <<< (8 + n / 2 - 1))) >>> (8 + n / 2);
+        qr   = (diff * g + (longint'(1) <<< (8 + n / 2 - 1))) >>> (8 + n / 2);
         if (qr > 7 || qr < -8) n_q_clipped++;
         e.q[c] = (qr > 7) ? 4'sd7 : (qr < -8) ? -4'sd8 : q_t'(qr);
       end
@@ -390,6 +394,13 @@ module tb_norm4;
     end
   endtask
 
+  // A variance near one input unit squared, so that the running estimate
+  // crosses the dither floor
+  function automatic power_t quiet_power();
+    if ($urandom_range(99) < 13) return $urandom_range(1) ? 8'd102 : 8'd98;
+    return power_t'($urandom_range(101, 99));
+  endfunction
+
   function automatic spectrum_t make_spectrum(int unsigned b);
     spectrum_t s;
     bit impulse;
@@ -403,6 +414,7 @@ module tb_norm4;
       else if (impulse) s.power[c] = 8'd250;
       else if (c == 5) s.power[c] = ($urandom_range(9) == 0) ? 8'd250 : 8'd10;
       else if ((b == 3) && (c == 7)) s.power[c] = 8'd100;
+      else if (c == 11) s.power[c] = quiet_power();
       else s.power[c] = power_t'($urandom_range(60 + 10 * b, 180));
     end
     return s;
@@ -693,11 +705,11 @@ module tb_norm4;
            e.count
            ));
     end
-    // The constant channel of beam 3 and the bursty ones can go dead, and
-    // their power then reads zero
+    // The constant channel of beam 3, the quiet and the bursty ones can go
+    // dead, and their power then reads zero
     for (int unsigned c = 0; c < NCHAN; c++) begin
       if ((got.power[c] != e.power[c]) &&
-          !((((b == 3) && (c == 7)) || (c == 5)) && (got.power[c] == 0))) begin
+          !((((b == 3) && (c == 7)) || (c == 5) || (c == 11)) && (got.power[c] == 0))) begin
         fail($sformatf(
              "beam %0d t %0d channel %0d: power %0d, expected %0d",
              b,
@@ -1093,6 +1105,10 @@ module tb_norm4;
     $display("q compared with the reference %0d, nonzero %0d, clipped %0d", n_q_compared,
              n_q_nonzero, n_q_clipped);
     if (n_q_nonzero == 0) fail("every q compared was zero");
+    $display("q undithered under the floor %0d, dithered within twice the floor %0d",
+             n_q_undithered, n_q_dithered_near);
+    if (n_q_undithered == 0) fail("no live sample off the mean was left undithered");
+    if (n_q_dithered_near == 0) fail("no live sample just above the floor was dithered");
     $display("resynchronizations inside a group %0d, lane 0 restarted in an open batch %0d",
              n_resync_mid_group, n_lane0_again);
     if (n_lane0_again == 0) fail("lane 0 never restarted inside an open batch");
