@@ -2,21 +2,29 @@
 module igz_norm_quant
   import igz_pkg::*;
 #(
-    localparam int unsigned PARAM_W = 16,
-    localparam int unsigned VAR_W   = 42,
-    localparam int unsigned D4_W    = 16
+    localparam int unsigned PARAM_W  = 16,
+    localparam int unsigned VAR_W    = 42,
+    localparam int unsigned D4_W     = 16,
+    localparam int unsigned DITHER_W = 4
 ) (
-    input  logic                      i_clk,
+    input  logic                       i_clk,
     // STATISTICS AND GAIN
-    input  logic        [  VAR_W-1:0] i_var_s2,   // stored variance
-    input  logic        [  VAR_W-1:0] i_var_s3,
-    input  logic signed [   D4_W-1:0] i_d4_s4,    // P - mean, 4 fraction bits
-    input  logic        [PARAM_W-1:0] i_gain_s4,  // tag field, a stage before its use
+    input  logic        [   VAR_W-1:0] i_var_s2,    // stored variance
+    input  logic        [   VAR_W-1:0] i_var_s3,
+    input  logic signed [    D4_W-1:0] i_d4_s4,     // P - mean, 4 fraction bits
+    input  logic                       i_d4_up_s4,  // d4 was rounded up
+    input  logic        [ PARAM_W-1:0] i_gain_s4,   // tag field, a stage before its use
+    // DITHER PATTERN
+    input  logic        [DITHER_W-1:0] i_time_s4,   // sample time, low bits
+    input  logic        [DITHER_W-1:0] i_chan_s4,   // channel in its beam, low bits
     // SAMPLE, STAGE 12
-    output q_t                        o_q_s12,
-    output logic                      o_clip_s12
+    output q_t                         o_q_s12,
+    output logic                       o_clip_s12
 );
 
+  localparam int unsigned OFFSET_W = DITHER_W + 1;
+  localparam int signed DITHER_BIAS = 7;
+  localparam int unsigned DITHER_MSB_MIN = 20;  // variance of one input unit squared
   localparam int unsigned MSB_W = 6;
   localparam int unsigned TABLE_FRAC = 7;
   localparam int unsigned INDEX_W = TABLE_FRAC + 1;
@@ -37,12 +45,15 @@ module igz_norm_quant
   // STAGES 2 TO 12: REQUANTIZATION
   // ==========================================================================
   // Values that ride along until they are replaced
-  logic signed [D4_W-1:0] d4_r[5:7];
+  logic signed [D4_W-1:0] e_r[6:7];  // dithered difference
   logic [SH_W-1:0] sh_r[4:10];
 
   // Working values, by stage
   logic [MSB_W-1:0] s3_msb_r;
   logic [INDEX_W-1:0] s4_index_r;
+  logic s4_dither_off_r;
+  logic signed [D4_W-1:0] s5_d4_r;
+  logic signed [OFFSET_W-1:0] s5_offset_r;  // r - 7 - d[11], -8 to 8
   logic [RSQRT_W-1:0] s5_rsqrt_r;
   logic [PARAM_W-1:0] s5_gain_r;
   logic [GFULL_W-1:0] s6_gain_part_r[G_PARTS];
@@ -61,6 +72,8 @@ module igz_norm_quant
   logic [VAR_W-1:0] s3_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RSQRT_W-1:0] s4_rsqrt;
+  logic [DITHER_W-1:0] s4_chan_reversed;
+  logic [DITHER_W-1:0] s4_dither;
   logic [GFULL_W-1:0] s6_gain_full;
   logic signed [Y_W-1:0] s8_y;
   logic signed [Y_W-1:0] s10_qr;
@@ -86,6 +99,18 @@ module igz_norm_quant
       .o_value(s4_rsqrt)
   );
 
+  // Stage 4: dither, 5 t plus the bit-reversed channel, modulo 16
+  always_comb begin
+    for (int unsigned k = 0; k < DITHER_W; k++) begin
+      s4_chan_reversed[k] = i_chan_s4[DITHER_W-1-k];
+    end
+  end
+
+  // Channels of variance under one input unit squared get the bias alone,
+  // because their large gain would turn the dither into full-scale noise.
+  assign s4_dither = s4_dither_off_r ? DITHER_W'(DITHER_BIAS) :
+      (i_time_s4 << 2) + i_time_s4 + s4_chan_reversed;
+
   // Stages 6 and 8: the products are formed from slices a stage earlier
   always_comb begin
     s6_gain_full = GFULL_W'(2 ** (GAIN_DROP - 1));
@@ -106,10 +131,7 @@ module igz_norm_quant
   assign s11_low  = (s11_qr_r < Y_W'(Q_MIN));
   always_ff @(posedge i_clk) begin
     // Ride-along values and tag fields
-    d4_r[5] <= i_d4_s4;
-    for (int unsigned k = 6; k <= 7; k++) begin
-      d4_r[k] <= d4_r[k-1];
-    end
+    e_r[7] <= e_r[6];
     for (int unsigned k = 5; k <= 10; k++) begin
       sh_r[k] <= sh_r[k-1];
     end
@@ -121,11 +143,15 @@ module igz_norm_quant
     // Stage 3 to 4
     s4_index_r <= {s3_msb_r[0], s3_norm[VAR_W-2-:TABLE_FRAC]};
     sh_r[4] <= SH_W'(SH_BASE) + SH_W'(s3_msb_r >> 1);
+    s4_dither_off_r <= (s3_msb_r < MSB_W'(DITHER_MSB_MIN));
 
     // Stage 4 to 5
     s5_rsqrt_r <= s4_rsqrt;
+    s5_d4_r <= i_d4_s4;
+    s5_offset_r <= OFFSET_W'(s4_dither) - OFFSET_W'(DITHER_BIAS) - OFFSET_W'(i_d4_up_s4);
 
     // Stage 5 to 6
+    e_r[6] <= s5_d4_r + D4_W'(s5_offset_r);
     for (int unsigned k = 0; k < G_PARTS; k++) begin
       s6_gain_part_r[k] <= s5_gain_r * SLICE_W'(s5_rsqrt_r >> (SLICE_W * k));
     end
@@ -135,7 +161,7 @@ module igz_norm_quant
 
     // Stage 7 to 8
     for (int unsigned k = 0; k < Y_PARTS; k++) begin
-      s8_y_part_r[k] <= Y_W'(d4_r[7] * $signed({1'b0, SLICE_W'(s7_g_r >> (SLICE_W * k))}));
+      s8_y_part_r[k] <= Y_W'(e_r[7] * $signed({1'b0, SLICE_W'(s7_g_r >> (SLICE_W * k))}));
     end
 
     // Stage 8 to 9
@@ -155,5 +181,31 @@ module igz_norm_quant
 
   assign o_q_s12 = s12_q_r;
   assign o_clip_s12 = s12_clip_r;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Stages hold unknown values until a channel has passed, and no valid comes
+  // this far, so the checks skip unknown values
+  logic check_s3_small;
+  logic check_s4_up_known;
+  logic check_s5_known;
+  logic signed [OFFSET_W-1:0] check_s5_undithered_r;  // -d[11]
+  assign check_s3_small = !$isunknown(i_var_s3) && (i_var_s3 < (VAR_W'(1) << DITHER_MSB_MIN));
+  assign check_s4_up_known = !$isunknown(i_d4_up_s4);
+  assign check_s5_known = !$isunknown(s5_offset_r);
+  always_ff @(posedge i_clk) begin
+    check_s5_undithered_r <= -$signed(OFFSET_W'(i_d4_up_s4));
+  end
+
+  a_offset_range :
+  assert property (@(posedge i_clk) check_s5_known |->
+      (s5_offset_r >= -OFFSET_W'(DITHER_BIAS + 1)) &&
+      (s5_offset_r <= OFFSET_W'(2 ** DITHER_W - 1 - DITHER_BIAS)));
+  a_dither_off :
+  assert property (@(posedge i_clk) check_s3_small ##1 check_s4_up_known |=>
+      (s5_offset_r == check_s5_undithered_r));
+`endif
 
 endmodule

@@ -52,15 +52,36 @@ def round_s(value, shift):
     return (value + half) >> shift
 
 
-def requantize(power, mean, var, norm_gain):
+DITHER_FLOOR = 1 << 20  # one input unit squared
+
+
+def bit_reverse4(channel):
+    """The four low bits of the channel in reverse order."""
+    channel = np.asarray(channel, dtype=np.int64)
+    return ((channel & 1) << 3) | ((channel & 2) << 1) | ((channel & 4) >> 1) | ((channel & 8) >> 3)
+
+
+def dither(t, nchan, var=None):
+    """Requantization dither r of every channel at sample time t, 0..15.
+
+    With the stored variance given, a channel under one input unit squared
+    gets 7, which cancels the offset and leaves it undithered.
+    """
+    r = (5 * t + bit_reverse4(np.arange(nchan, dtype=np.int64))) & 15
+    if var is None:
+        return r
+    return np.where(np.asarray(var, dtype=np.int64) < DITHER_FLOOR, 7, r)
+
+
+def requantize(power, mean, var, norm_gain, t):
     """Unclipped qr from P and the stored mean and variance (before update)."""
     d = (power << 16) - mean
-    d4 = (d + (1 << 11)) >> 12
+    e = (d >> 12) + dither(t, power.shape[-1], var) - 7
     n = msb(var)
     f = ((var << 7) >> n) & 127
     index = 128 * (n & 1) + f
     gain = (norm_gain * RSQRT[index] + (1 << 13)) >> 14
-    y = d4 * gain
+    y = e * gain
     sh = 8 + (n >> 1)
     return (y + (np.int64(1) << (sh - 1))) >> sh
 
@@ -179,7 +200,7 @@ class Normalizer:
 
         power = group["acc"]
         j = self.j
-        qr = requantize(power, self.mean, self.var, plan.norm_gain)
+        qr = requantize(power, self.mean, self.var, plan.norm_gain, t)
 
         # Statistics update
         if j == 0:
