@@ -1528,6 +1528,28 @@ after the pulse end, at any trial. Every pulse must reach 0.80 of its ideal.
 The script lists each pulse under that and prints the mean and lowest ratio
 for every width.
 
+A separate run, ``python3 -m igz_model snr-budget --seed 7 8 9`` (with
+``--beams 4`` for ``full4``), repeats the pulses of the S/N measurement and
+prints the S/N after every stage of the chain, so that a loss can be placed.
+It is a measurement and never fails. Its stages are:
+
+* ``box``: the best of the five boxcars on the unquantized data at the
+  injected delays, over the true noise,
+* ``delay``: the same at the rounded delays of the plan,
+* ``fnorm``: the unquantized powers normalized by a running mean and variance
+  kept in floating point with the model's weights,
+* ``fquant``: ``fnorm`` rounded to 4 bits and clipped in floating point,
+* ``requant``: the model's own 4-bit samples, all four over the noise of the
+  same stage on the sky without pulses,
+* ``truedev``: the model's dedispersed samples less the reference of the S/N
+  stage, over the true deviation of the 4-bit samples,
+* ``estimate``: the same over the deviation in force, and ``model``, the
+  highest hit near the pulse.
+
+It also prints the deviation in force over the true deviation per width, and
+the stages of every pulse under 0.80. One seed takes about eight minutes on
+three processes (``--jobs``), four beams about four times as long.
+
 The target is measured on pulse seed 7, the script's default
 (``make test TEST=target3_snr``). To see how much margin the plan leaves on
 other skies, we also ran the script on pulse seeds 8 and 9
