@@ -567,21 +567,35 @@ index is ``i = 128 p + f`` and the table holds, for ``i`` from 0 to 255,
    RSQRT(i) = floor(2^16 / sqrt(m(i)) + 0.5)        16 bits, 32,800 to 65,408
 
 ``rtl/tables/gen_rsqrt_table.py`` writes this table. The variance is
-``m * 2^(2h)`` with ``h = floor(n / 2) - 10``, and the sample is
+``m * 2^(2h)`` with ``h = floor(n / 2) - 10``. With ``t`` the sample time and
+``c`` the channel (0 to ``NCHAN - 1``, within its beam), the sample is
 
 .. code-block:: text
 
+   r  = (5 t + 9 c) mod 16                        dither, 4 bits
+   e  = (d >> 12) + r - 7                         signed, |e| <= 32,648
    g  = (NORM_GAIN * RSQRT(i) + 2^13) >> 14       unsigned, 18 bits
-   y  = d4 * g                                    signed
+   y  = e * g                                     signed
    sh = 8 + floor(n / 2)                          8 to 28
    qr = (y + 2^(sh-1)) >> sh
    q  = min(7, max(-8, qr))
 
-This is ``round(NORM_GAIN * (P - mean) / sqrt(variance))`` with the gain
-within 0.2% (the table's resolution) and ``P - mean`` rounded to 1/16. On
-random variances and differences, 0.16% of the samples differ by one step
-from exact floating-point rounding. With the reset ``NORM_GAIN`` of 3.0 the step is
-one third of the channel's standard deviation.
+This is ``round(NORM_GAIN * (P + u - mean) / sqrt(variance))`` with the gain
+within 0.2% (the table's resolution) and a dither ``u`` that takes 16 values
+1/16 apart between -0.5 and +0.5 and averages to zero. With the reset
+``NORM_GAIN`` of 3.0 the step is one third of the channel's standard
+deviation. The statistics use ``d4`` and never see the dither.
+
+The dither is needed because ``P`` is an integer. Without it every step of
+``q`` holds a fixed set of integers, and the centre of the zero step lies up
+to half an input unit from the mean. That offset changes sign only when the
+mean crosses an integer, so it acts as slow noise in every channel and adds to
+the variance of a boxcar of ``w`` samples in proportion to ``w``. It is worst
+when a step spans a whole number of input units, as at gain 2.0 on a sky of
+standard deviation 8, where it cost 2 to 4% of the S/N at widths 8 to 16. The
+dither adds white noise of 1/12 of an input unit squared instead. ``r`` takes
+every value once in 16 successive samples of a channel, and once in every 16
+successive channels of a sample.
 
 The output of a channel at one sample is:
 
@@ -636,7 +650,8 @@ The normalizer is built from four modules:
   state and the partial sums, and writes each sample's tag.
 * ``igz_norm_stats`` holds the state RAM, updates the mean, variance and
   under-floor count, and keeps the dead-channel flags.
-* ``igz_norm_quant`` forms ``q`` from ``d4`` and the stored variance.
+* ``igz_norm_quant`` forms ``q`` from the dithered difference ``e`` and the
+  stored variance.
 * ``igz_norm`` holds the tag slots, the channel and tag of every stage, the
   output FIFO and the event register.
 

@@ -52,15 +52,20 @@ def round_s(value, shift):
     return (value + half) >> shift
 
 
-def requantize(power, mean, var, norm_gain):
+def dither(t, nchan):
+    """Requantization dither of every channel at sample time t, 0..15."""
+    return (5 * t + 9 * np.arange(nchan, dtype=np.int64)) & 15
+
+
+def requantize(power, mean, var, norm_gain, t):
     """Unclipped qr from P and the stored mean and variance (before update)."""
     d = (power << 16) - mean
-    d4 = (d + (1 << 11)) >> 12
+    e = (d >> 12) + dither(t, power.shape[-1]) - 7
     n = msb(var)
     f = ((var << 7) >> n) & 127
     index = 128 * (n & 1) + f
     gain = (norm_gain * RSQRT[index] + (1 << 13)) >> 14
-    y = d4 * gain
+    y = e * gain
     sh = 8 + (n >> 1)
     return (y + (np.int64(1) << (sh - 1))) >> sh
 
@@ -179,7 +184,7 @@ class Normalizer:
 
         power = group["acc"]
         j = self.j
-        qr = requantize(power, self.mean, self.var, plan.norm_gain)
+        qr = requantize(power, self.mean, self.var, plan.norm_gain, t)
 
         # Statistics update
         if j == 0:

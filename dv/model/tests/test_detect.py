@@ -7,7 +7,7 @@ from igz_model.dedisp import Batch, Sweep
 from igz_model import params as P
 from igz_model.detect import Detector, boxcars, reciprocal, snr_of
 from igz_model.params import Counters
-from igz_model.norm import RSQRT, msb, requantize, round_s
+from igz_model.norm import RSQRT, dither, msb, requantize, round_s
 from igz_model.rfi import RECIP, zero_dm_mean
 
 
@@ -70,9 +70,15 @@ def test_requantize_tracks_gain_over_sigma():
     power = np.round(mean_real + rng.normal(0, 1, size=4000) * sigma).astype(np.int64)
     mean = np.round(mean_real * 65536).astype(np.int64)
     var = np.round(sigma**2 * 2**20).astype(np.int64)
-    qr = requantize(power, mean, var, 3 << 12)
-    ideal = 3.0 * (power - mean / 65536) / sigma
+    qr = requantize(power, mean, var, 3 << 12, 5)
+    dithered = power - mean / 65536 + (dither(5, 4000) - 7.5) / 16
+    ideal = 3.0 * dithered / sigma
     assert np.max(np.abs(qr - ideal)) <= 0.51 + 0.01 * np.max(np.abs(ideal))
+
+
+def test_dither_covers_every_value():
+    assert sorted(dither(3, 16)) == list(range(16))
+    assert sorted(int(dither(t, 40)[37]) for t in range(100, 116)) == list(range(16))
 
 
 def test_round_s():
