@@ -1568,27 +1568,152 @@ other skies, we also ran the script on pulse seeds 8 and 9
    * - 7
      - ``make test TEST=target3_snr``
      - 200
-     - 0.801
-     - 0.902
+     - 0.806
+     - 0.906
      - none
    * - 8
      - ``snr-target --seed 8``
-     - 195
-     - 0.792
-     - 0.898
-     - 12, 87, 0.792; 12, 139, 0.795; 11, 166, 0.797; 12, 135, 0.798;
-       13, 174, 0.799
+     - 199
+     - 0.797
+     - 0.905
+     - 12, 139, 0.797
    * - 9
      - ``snr-target --seed 9``
      - 200
      - 0.801
-     - 0.901
+     - 0.906
      - none
 
-Every pulse under 0.80 has a width between the boxcars of 8 and 16. In the
-loss budget of the seed-8 run, the best boxcar on the unquantized data reaches
-0.87 to 0.91 of the ideal on average at widths 11 to 13, and 0.81 to 0.83
-after normalization and 4-bit requantization. The README lists these pulses
+The loss budget of seed 8 (``snr-budget --seed 8``) places the loss. The
+table gives the mean ratio to the ideal after each stage, at the widths
+between the boxcars of 8 and 16 and over all 200 pulses, against the cost
+that each stage has by its nature.
+
+.. list-table:: Mean S/N over the float matched filter after each stage, pulse seed 8
+   :header-rows: 1
+
+   * - stage
+     - width 11
+     - width 12
+     - width 13
+     - width 16
+     - all
+     - inherent cost
+   * - ``box``
+     - 0.881
+     - 0.873
+     - 0.910
+     - 1.000
+     - 0.942
+     - boxcars of 8 and 16 only, 0.853, 0.866, 0.901 and 1 at these widths
+   * - ``delay``
+     - 0.881
+     - 0.873
+     - 0.909
+     - 1.000
+     - 0.942
+     - none measurable
+   * - ``fnorm``
+     - 0.856
+     - 0.842
+     - 0.874
+     - 0.962
+     - 0.920
+     - running mean raised by the stream's own pulses
+   * - ``requant``
+     - 0.849
+     - 0.835
+     - 0.864
+     - 0.949
+     - 0.910
+     - 1.0% for 4-bit rounding at 0.5 sigma
+   * - ``truedev``
+     - 0.851
+     - 0.840
+     - 0.871
+     - 0.959
+     - 0.914
+     - none, the reference takes back part of the mean's offset
+   * - ``estimate``
+     - 0.842
+     - 0.821
+     - 0.862
+     - 0.942
+     - 0.902
+     - deviation in force 1.1 to 1.6% above the truth
+   * - ``model``
+     - 0.848
+     - 0.834
+     - 0.870
+     - 0.944
+     - 0.905
+     - best hit over neighbouring trials and ends
+
+Every stage is now at its inherent cost:
+
+* The boxcars of 8 and 16 alone keep at most 0.866 of a width-12 pulse, so
+  widths 11 to 13 start with a margin of 6 to 13% over the target.
+* A pulse every 384 samples raises the running mean by about 0.009 sigma,
+  which is 2.5% of a width-12 pulse at S/N 20 and 0.7% of a width-1 pulse.
+  Any running mean has this cost on this sky, and it grows with the width as
+  the measured loss does.
+* Requantization loses 0.8 to 1.3% against ``fnorm`` at widths 8 to 16, as
+  4-bit rounding of Gaussian noise does (1.04%). It loses 1.6% at width 1,
+  where the clip at +3.75 sigma takes the peaks of the brightest pulses.
+  Without the dither of *Front end and normalization*, section
+  *Requantization*, it lost 1.8% at width 1, 3.9% at 12 and 4.7% at 16
+  (``fquant`` gives the same figures in floating point), and 5 pulses of
+  seed 8 were under 0.80.
+* The deviation in force lies 1.1 to 1.6% above the true deviation of the
+  4-bit samples over the 200 pulses.
+
+The one pulse under 0.80 on seed 8 is the first of its stream (spectrum 647,
+trial 139, width 12). It arrives about 32 updates after the estimate
+restarts. Its ratio is 0.865 at ``box`` and 0.844 at ``truedev``, and drops to
+0.779 at ``estimate``, so the deviation in force is 8% above the truth there. The 64 values of a sweep
+come from 16 neighbouring trials that share most of their channel samples,
+so a young estimate spreads by several percent. This is the cost of starting
+the search after 8 warm-up sweeps, which the measurement does so that the
+first pulses are searched.
+
+On the four beams of ``full4`` (``snr-budget --seed 7 --beams 4``) 797 of
+800 pulses reach 0.80, the lowest at 0.793, and the stage means match those
+of seed 8 within 0.01. The three pulses under 0.80 are of the same kind:
+
+.. list-table:: Four-beam pulses under 0.80, pulse seed 7
+   :header-rows: 1
+
+   * - beam
+     - spectrum
+     - trial
+     - width
+     - ``truedev``
+     - ``estimate``
+     - model
+   * - 3
+     - 645
+     - 104
+     - 10
+     - 0.878
+     - 0.794
+     - 0.794
+   * - 2
+     - 1028
+     - 156
+     - 13
+     - 0.846
+     - 0.786
+     - 0.794
+   * - 1
+     - 646
+     - 233
+     - 14
+     - 0.876
+     - 0.792
+     - 0.793
+
+Each is the first or second pulse of its stream, and each loses 7 to 10% at
+the young estimate of the deviation. The README lists the pulses under 0.80
 as a known issue.
 
 RFI. At the test build (32 channels, 64 trials) we add on-off carriers of 3
