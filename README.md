@@ -56,11 +56,13 @@ ports differ only in the input stream.
   destination, payload header). Payloads are reordered within an 8-packet
   window, duplicates are dropped, losses are filled after a per-number
   deadline, and a large jump resynchronizes only once the old numbering has
-  stopped.
+  stopped. After a pause of the source the deadlines fall back in step with
+  it, so only the numbers that missed their deadline are filled.
 - Resynchronization after a source restart, confirmed by a run, so a stray
   counter never moves the expected number.
 - Decimation by 1 to 8, per-channel running statistics and requantization
-  without a divider, dead-channel detection.
+  without a divider, dithered so that integer input powers leave no slow
+  offset in the samples, and dead-channel detection.
 - RFI excision: static mask, zero-DM subtraction, impulse blanking and
   generalized spectral kurtosis, each with its plan enable.
 - Brute-force dedispersion of 1,024 trials over 2,048-sample delay lines, with
@@ -218,34 +220,40 @@ All four-beam figures are on the final RTL, except the coverage row.
 ## Known issues
 
 None of the issues below corrupts a record or hangs the block within the
-specification's limits. One of them loses real spectra after a fault of the
-packet source, and the clusterer's order limit needs a storm of more than
-2^31 samples.
+specification's limits. The clusterer's order limit needs a storm of more
+than 2^31 samples.
 
-- After a pause of the packet source longer than `FE_TIMEOUT`, with its
-  numbering unchanged, or after a slide set off by one early packet with
-  `FE_TIMEOUT` under `FE_PERIOD`, the hold deadlines run a period or more
-  ahead of the source. Every later packet is then dropped as late and
-  replaced by a flagged fill until the watchdog stops at its fill limit
-  (`DECIM x (W + 8)` spectra or more, 95 to 180 fills in the random case
-  that showed it), after which a resynchronization restores the input. The
-  model and the RTL both follow the interface here. The stream input does
-  not lock this way, because any arrival restarts its watchdog interval.
+- After a pause of the packet source, its own late numbers restart the hold
+  deadline, so a cluster that waits for data gets its next samples up to
+  `FE_PERIOD + FE_TIMEOUT` later than a fill would have given them, and its
+  trigger can come about a period past `W + 8` (design review RV-1). The
+  stream watchdog behaves the same way.
+- A late duplicate of a number already sent as data also restarts the hold
+  deadline. It can delay the fill of a lost packet by up to
+  `FE_PERIOD + FE_TIMEOUT`, and stale copies that keep coming once per
+  interval after the source has stopped hold off every fill and
+  resynchronization while they come (RV-2). A restart puts the deadline one
+  period after the late packet however far below `E` it is, which costs one
+  fill after a pause followed by a loss (RV-3).
+- The single-beam text of the interface specification allows about 3.2
+  decimated periods of hold at `DECIM = 1`, while the latency budget leaves
+  about 2.2, as the four-beam text gives (RV-4). The two figures have not
+  been reconciled.
 - After the input stops, the watchdog's zero-power fills can give width-16
   hits at the edge from data to fills. One random case, with a dead channel
   under zero-DM subtraction, raised `o_trig` for such a cluster (its record
   carries `FILL`) and kept the watchdog filling past `DECIM x (W + 8)` while
   the cluster was open. Model and RTL agree, and the random cases now turn
   the watchdog off after their last spectrum.
-- The search plan's S/N margin is thin: the lowest of the 200 pulses is at
-  0.801, a width-3 pulse whose best power-of-two boxcar alone reaches 0.832.
-- On pulse seed 8 of the S/N script
-  (`PYTHONPATH=dv/model python3 -m igz_model snr-target --seed 8`), 5 of 200
-  pulses fall under 0.80 of the float matched filter: width 12 at DM 87
-  (0.792), width 12 at DM 139 (0.795), width 11 at DM 166 (0.797), width 12
-  at DM 135 (0.798) and width 13 at DM 174 (0.799).
-- On pulse seed 9 (same command, `--seed 9`) no pulse falls under 0.80, and
-  the lowest, a width-12 pulse, is at 0.801.
+- The S/N margin is thin. With the requantization dither, pulse seeds 7 and 8
+  of the S/N script (`PYTHONPATH=dv/model python3 -m igz_model snr-target
+  --seed N`) put 200 of 200 pulses at 0.80 or more of the float matched
+  filter (lowest 0.804 each), but on seed 9 two pulses fall under it: width
+  12 at trial 119 (0.790) and width 13 at trial 176 (0.797). The loss budget
+  (`snr-budget`) puts requantization at the cost of 4-bit rounding and the
+  rest in the power-of-two boxcars and the young noise estimate near the
+  start of a stream, each at its inherent cost (*Verification*, section on
+  the S/N target).
 - With the search plan's long normalization baseline (1,024 spectra), a gain
   step of two on every channel gave 8 to 10 false candidates on seeds 1 to 3
   of the test build, all within 2,300 spectra of the step and most at width
@@ -271,16 +279,13 @@ packet source, and the clusterer's order limit needs a storm of more than
   early, which moves only cycle timing that no document fixes, and a write of
   the SK sums in the cycle after reset, which the first spectrum of every
   block overwrites before it is read.
-- The equivalence proofs of planted faults 12 and 29 were not run again after
-  the four-beam changes to their files.
 - If the held records of the clusterer span more than half the 32-bit sample
   time circle, the wrap-safe order is no longer consistent. That needs a storm
   of more than 2^31 samples.
-- The reorder-window proof at window 4 takes about six minutes of the formal
-  run on an idle machine (48 minutes on a loaded one), and the equivalence
-  proof of planted fault 29 in `make mutant-proofs` took 70 minutes.
-- The assertion `a_load_zero_fv` of the packet hold timeout checks settings
-  registers that are not reset, so it fires for a cycle after a power-up reset
+- The reorder-window proof at window 4 took 514 s of processor time and 10
+  to 40 minutes of wall time on a loaded machine.
+- The assertion `a_load_zero_fv` of the packet window's settings
+  (`igz_prx_settings`) checks registers that are not reset, so it fires for a cycle after a power-up reset
   shorter than four cycles. A fill decision needs them only once the hold
   timeout is on and a first packet has set `E`, which takes longer than that
   (this was found by reading the logic and one random bench run, and no test
@@ -307,20 +312,20 @@ packet source, and the clusterer's order limit needs a storm of more than
 
 ### Four-beam build
 
-- The S/N target is missed in the four-beam measurement: 6 of 800 pulses
-  (widths 12 to 14, in beams 1 to 3) fall between 0.786 and 0.799 of the
-  float matched filter (`make targets4`). On the pulses compared, each beam
-  gives exactly the single beam's S/N, so this is the single-beam search
-  plan's thin margin at widths 11 to 14 (also seen on pulse seed 8 above)
-  met on more pulse draws. Raising it means changing the search arithmetic
-  of both builds.
+- The S/N target is missed in the four-beam measurement. Before the
+  requantization dither 6 of 800 pulses fell between 0.786 and 0.799 of the
+  float matched filter; with the first form of the dither (`5 t + 9 c`) the
+  loss budget put 797 of 800 at 0.80 or more (beam 1, width 14, 0.793; beam
+  2, width 13, 0.794; beam 3, width 10, 0.794), all near the start of a
+  stream. The four-beam measurement was not run again on the final form of
+  the dither.
 - The clusterer keeps one cluster table and release queue in logic and parks
   the three other beams' copies in about 18,400 flops, exchanged in one cycle
   at a sweep boundary. Parking them in SRAM would save much of that area at
   the cost of a swap over several cycles. The packet front end keeps a whole
-  reorder window per beam, including four copies of its settings registers
-  (about 1,000 flops that could be shared). The full4 builds have 80,162
-  (stream) and 86,909 (packet) flops, against about 55,000 for one beam.
+  reorder window per beam, with one set of settings registers for the four.
+  The full4 builds had 80,162 (stream) and 86,909 (packet) flops before the
+  settings were shared, against about 55,000 for one beam.
 - At an SK block end of any beam, rfi holds every beam's next spectrum for
   about three `NCHAN` cycles until the new flags are stored. Results do not
   depend on it, and credits keep it from costing a spectrum.
@@ -332,19 +337,21 @@ packet source, and the clusterer's order limit needs a storm of more than
   with a plan switch leave the input idle across the switch. The model does
   not follow the stream watchdog's pause while both of a beam's slots are
   full, and the random draw keeps the slots from filling.
-- The clusterer and dbuf rely on the rule that every old-epoch batch reaches
-  them before the first new-epoch one, which norm's switch point gives. No
-  assertion catches a late old-epoch sweep, because it looks like a real
-  next switch.
+- The assertion that no old-epoch batch is staged once a new-epoch sweep has
+  started sits in dbuf, and planted fault 49 breaks the rule. Only the
+  `dedisp` unit bench builds the state that catches it: `fb_plan_switch`
+  passes with the fault, because no sweep there is chosen while batches of
+  both epochs wait in different beams.
+- The four-beam packet random draws of seeds 25 and 32 (`make test
+  VARIANT=pkt BEAMS=4 TEST=top_random SEED=n`), each with a stepping source
+  in an unchecked beam and a plan switch, give records of clean beams after
+  the switch that differ from the model. They fail the same way on the tree
+  before the packet deadline change. The cause is not settled: the common
+  switch point may follow the unchecked beam's timing, which the model does
+  not predict.
 - Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
   on the model's hits, not on the records of a tie.
-- The equivalence proofs of planted faults 12 and 29 were stopped unfinished
-  on the four-beam versions of their files, so their status rests on the
-  proofs of the single-beam files. Planted fault 39 is waived on reasoning
-  alone.
-- The four-beam unit benches repeat parts of the single-beam benches (the
-  dedispersion, S/N, clusterer and register benches), and the parking logic
-  of the cluster table and of the release queue is written twice.
+- Planted fault 39 is waived on reasoning alone.
 - The layout4 builds are denser than the single-beam layouts (74% and 79%
   utilization on the same die) and need 24,384 (stream) and 26,188 (packet)
   hold buffers. Their hold slack is positive but under the flow's 0.2 ns
