@@ -1797,21 +1797,21 @@ other skies, we also ran the script on pulse seeds 8 and 9
    * - 7
      - ``make test TEST=target3_snr``
      - 200
-     - 0.806
-     - 0.906
+     - 0.804
+     - 0.907
      - none
    * - 8
      - ``snr-target --seed 8``
-     - 199
-     - 0.797
+     - 200
+     - 0.804
      - 0.905
-     - 12, 139, 0.797
+     - none
    * - 9
      - ``snr-target --seed 9``
-     - 200
-     - 0.801
-     - 0.906
-     - none
+     - 198
+     - 0.790
+     - 0.907
+     - 12, 119, 0.790; 13, 176, 0.797
 
 The loss budget of seed 8 (``snr-budget --seed 8``) places the loss. The
 table gives the mean ratio to the ideal after each stage, at the widths
@@ -1896,16 +1896,23 @@ Every stage is now at its inherent cost:
 * The deviation in force lies 1.1 to 1.6% above the true deviation of the
   4-bit samples over the 200 pulses.
 
-The one pulse under 0.80 on seed 8 is the first of its stream (spectrum 647,
-trial 139, width 12). It arrives about 32 updates after the estimate
-restarts. Its ratio is 0.865 at ``box`` and 0.844 at ``truedev``, and drops to
-0.779 at ``estimate``, so the deviation in force is 8% above the truth there. The 64 values of a sweep
+These figures are of the final dither, which leaves channels of variance
+under one input unit squared undithered and bit-reverses its channel term.
+With the first form of the dither (``5 t + 9 c``), seed 8 had one pulse under
+0.80, the first of its stream (spectrum 647, trial 139, width 12), which
+arrives about 32 updates after the estimate restarts. Its ratio was 0.865 at
+``box`` and 0.844 at ``truedev``, and dropped to 0.779 at ``estimate``, so the
+deviation in force was 8% above the truth there. The two pulses under 0.80 of
+seed 9 with the final dither lose most at ``requant`` (width 12: 0.789
+against 0.827 at ``box``), where one pulse draw meets a rounding loss above
+the mean. The 64 values of a sweep
 come from 16 neighbouring trials that share most of their channel samples,
 so a young estimate spreads by several percent. This is the cost of starting
 the search after 8 warm-up sweeps, which the measurement does so that the
 first pulses are searched.
 
-On the four beams of ``full4`` (``snr-budget --seed 7 --beams 4``) 797 of
+On the four beams of ``full4`` (``snr-budget --seed 7 --beams 4``), with the
+first form of the dither and not run again on the final one, 797 of
 800 pulses reach 0.80, the lowest at 0.793, and the stage means match those
 of seed 8 within 0.01. The three pulses under 0.80 are of the same kind:
 
