@@ -1850,31 +1850,31 @@ that each stage has by its nature.
      - 0.920
      - running mean raised by the stream's own pulses
    * - ``requant``
-     - 0.849
+     - 0.848
      - 0.835
-     - 0.864
-     - 0.949
+     - 0.865
+     - 0.950
      - 0.910
      - 1.0% for 4-bit rounding at 0.5 sigma
    * - ``truedev``
-     - 0.851
+     - 0.850
      - 0.840
-     - 0.871
-     - 0.959
-     - 0.914
+     - 0.873
+     - 0.960
+     - 0.915
      - none, the reference takes back part of the mean's offset
    * - ``estimate``
-     - 0.842
-     - 0.821
-     - 0.862
+     - 0.839
+     - 0.820
+     - 0.861
      - 0.942
-     - 0.902
+     - 0.903
      - deviation in force 1.1 to 1.6% above the truth
    * - ``model``
-     - 0.848
+     - 0.845
      - 0.834
      - 0.870
-     - 0.944
+     - 0.943
      - 0.905
      - best hit over neighbouring trials and ends
 
