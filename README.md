@@ -146,7 +146,7 @@ registers and rules, and `doc/design_review.rst` the review of the plan
 | `make coverage` | every unit, top-level and system row of both variants at one and four beams under Verilator with assertions on, the top-level rows from a random start state: their results and the line and branch coverage of the RTL; `TEST=a,b` runs chosen rows |
 | `make model` | the reference model's own tests |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 26 and 30 minutes for the two variants run side by side with `JOBS=4`) |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 30 and 42 minutes for the two variants run side by side with `JOBS=4` on a loaded machine) |
 | `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
@@ -171,23 +171,23 @@ timed since the steps were put side by side. The tools behind these targets, the
 ## Measured results
 
 The single-beam figures below were measured on the release 1.0 RTL, except
-where a row says *final RTL*. The four-beam work changed files that the
-single-beam build uses, and every single-beam test still passes bit-exact on
-the final RTL, but the layouts of the single-beam build were not run again.
+where a row says *final RTL*, which is the RTL of this README (with the packet
+deadline change, the requantization dither and the shared parking and
+settings logic).
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | engine occupancy, full build, 300 spectra at 6,144 cycles | at most 70% | 66.97% | `make test TEST=target1_occupancy` |
 | spectra lost in that run | 0 | 0 | `make test TEST=target1_occupancy` |
 | trigger latency after the last spectrum of a sweep | within W + 8 periods | every trigger of every top-level case of both variants within its bound | `make test VARIANT=stream,pkt` |
-| S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | 200 of 200, lowest 0.801, mean 0.902 | `make test TEST=target3_snr` |
+| S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | final RTL, pulse seed 7: 200 of 200, lowest 0.804, mean 0.907 (seed 8: 200 of 200, lowest 0.804; seed 9: 198 of 200, see *Known issues*) | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants | 90% each | release 1.0 RTL, one beam: 99.8% lines, 98.6% branches (the packet window's units `igz_prx_slots`, `igz_prx_seq`, `igz_prx_deadline` and `igz_prx_release` 100% of lines, 95.9% to 100% of branches) | `make coverage` |
-| planted faults caught | 30, at most two waived | 46 rows: 37 caught, 7 proved equivalent, 2 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.265 / +3.437 ns, hold +0.205 / +0.097 ns, 0 DRC, 0 unrouted, 224,703 cells, 17 macros, 52% utilization; packet: setup +1.824 / +3.839 ns, hold +0.035 / +0.018 ns, 0 DRC, 0 unrouted, 238,985 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 13,337, packet 13,282; without them, on the RTL before the last unit splits: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| planted faults caught | 30, at most two waived | final RTL, 47 rows: 38 caught, 7 proved equivalent, 2 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | final RTL, stream: setup +1.577 / +3.567 ns, hold +0.233 / +0.094 ns, 0 DRC, 0 unrouted, 233,568 cells, 17 macros, 53% utilization; packet: setup +1.581 / +3.735 ns, hold +0.203 / +0.104 ns, 0 DRC, 0 unrouted, 243,155 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| routed netlist equal to the RTL | proved | final RTL, equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | final RTL, with clock gates: stream 12,786, packet 13,584; without them, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | final RTL, met by the synthesis estimate of the layout: stream 0.29 ns to spare, 226,780 cells, 55,324 flops, 48 macros; packet 0.17 ns to spare, 225,639 cells, 53,755 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | final RTL, stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
@@ -295,7 +295,7 @@ than 2^31 samples.
   from seed 105, stripped of its short and long spectra and of its counter
   reads, read `NORM_SPECTRA` one high after the clear. The counter reads that
   follow the settle reads give the margin in the drawn cases.
-- Hold repair still inserts about 13,000 buffers in each layout build. The
+- Hold repair still inserts 12,800 to 13,600 buffers in each layout build. The
   kit has no flip-flop with an enable, so synthesis turns register enables
   into clock gates (`sg13g2_lgcp_1`), which took the count down from about
   34,000. The report of the paths before repair
@@ -304,11 +304,10 @@ than 2^31 samples.
   logic between, and 3,600 to 4,200 are port inputs and the reset, which need
   padding because the clock tree's delay differs by about 1 ns between the
   corners and one minimum input delay cannot match both. The clock trees of
-  the gated layouts have 8,559 (stream) and 17,410 (packet) buffers, against
-  12,508 and 7,572 in the last layouts without gates.
-- Fast-corner hold slack of both layouts (+0.097 ns stream, +0.018 ns
-  packet) is under the flow's 0.2 ns margin, though not negative. The packet
-  layout's slow-corner hold slack (+0.035 ns) is also under it.
+  the gated layouts of release 1.0 had 8,559 (stream) and 17,410 (packet)
+  buffers, against 12,508 and 7,572 in the last layouts without gates.
+- Fast-corner hold slack of both layouts (+0.094 ns stream, +0.104 ns
+  packet) is under the flow's 0.2 ns margin, though not negative.
 
 ### Four-beam build
 
