@@ -186,26 +186,21 @@ module igz_norm_quant
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  // Stages hold unknown values until a channel has passed, and no valid comes
-  // this far, so the checks skip unknown values
-  logic check_s3_small;
-  logic check_s4_up_known;
-  logic check_s5_known;
-  logic signed [OFFSET_W-1:0] check_s5_undithered_r;  // -d[11]
-  assign check_s3_small = !$isunknown(i_var_s3) && (i_var_s3 < (VAR_W'(1) << DITHER_MSB_MIN));
-  assign check_s4_up_known = !$isunknown(i_d4_up_s4);
-  assign check_s5_known = !$isunknown(s5_offset_r);
-  always_ff @(posedge i_clk) begin
-    check_s5_undithered_r <= -$signed(OFFSET_W'(i_d4_up_s4));
-  end
+  // The stages have neither a valid nor a reset, and a random start state
+  // can leave any value in them, so the checks look at the values entering
+  // stage 5, which hold from the first cycle on
+  logic signed [OFFSET_W-1:0] check_s4_offset;
+  assign check_s4_offset = OFFSET_W'(s4_dither) - OFFSET_W'(DITHER_BIAS) - OFFSET_W'(i_d4_up_s4);
 
   a_offset_range :
-  assert property (@(posedge i_clk) check_s5_known |->
-      (s5_offset_r >= -OFFSET_W'(DITHER_BIAS + 1)) &&
-      (s5_offset_r <= OFFSET_W'(2 ** DITHER_W - 1 - DITHER_BIAS)));
+  assert property (@(posedge i_clk) !$isunknown(
+      check_s4_offset
+  ) |-> (check_s4_offset >= -OFFSET_W'(DITHER_BIAS + 1)) &&
+      (check_s4_offset <= OFFSET_W'(2 ** DITHER_W - 1 - DITHER_BIAS)));
   a_dither_off :
-  assert property (@(posedge i_clk) check_s3_small ##1 check_s4_up_known |=>
-      (s5_offset_r == check_s5_undithered_r));
+  assert property (@(posedge i_clk) !$isunknown(
+      s4_dither_off_r
+  ) && s4_dither_off_r |-> (s4_dither == DITHER_W'(DITHER_BIAS)));
 `endif
 
 endmodule
