@@ -173,7 +173,9 @@ timed since the steps were put side by side. The tools behind these targets, the
 The single-beam figures below were measured on the release 1.0 RTL, except
 where a row says *final RTL*, which is the RTL of this README (with the packet
 deadline change, the requantization dither and the shared parking and
-settings logic).
+settings logic). The layouts, synthesis and gate-level runs of the final RTL
+were made before its last change, which touched only assertion code of the
+requantizer (`igz_norm_quant.sv`, outside synthesis).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -188,13 +190,14 @@ settings logic).
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | final RTL, stream: setup +1.577 / +3.567 ns, hold +0.233 / +0.094 ns, 0 DRC, 0 unrouted, 233,568 cells, 17 macros, 53% utilization; packet: setup +1.581 / +3.735 ns, hold +0.203 / +0.104 ns, 0 DRC, 0 unrouted, 243,155 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | final RTL, equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | hold buffers inserted in the layout build | none set by the requirements | final RTL, with clock gates: stream 12,786, packet 13,584; without them, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| full build, slow corner, 10.4 ns | no negative slack | final RTL, met by the synthesis estimate of the layout: stream 0.29 ns to spare, 226,780 cells, 55,324 flops, 48 macros; packet 0.17 ns to spare, 225,639 cells, 53,755 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | final RTL, met by the synthesis estimate of the layout: stream 0.05 ns to spare, 226,631 cells, 55,332 flops, 48 macros; packet 0.12 ns to spare, 225,850 cells, 53,779 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | final RTL, stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
 of fan-out 64 that synthesis leaves to the layout, the same runs report a
-worst slack of -4.77 ns (stream) and -7.33 ns (packet). The full build has
+worst slack of -6.37 ns (stream) and -6.63 ns (packet) on the final RTL. The
+full build has
 not been placed.
 KLayout DRC and LVS and power analysis have not been run.
 
