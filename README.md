@@ -197,8 +197,7 @@ The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
 of fan-out 64 that synthesis leaves to the layout, the same runs report a
 worst slack of -6.37 ns (stream) and -6.63 ns (packet) on the final RTL. The
-full build has
-not been placed.
+full build has not been placed.
 KLayout DRC and LVS and power analysis have not been run.
 
 ### Four-beam build
