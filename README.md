@@ -202,17 +202,20 @@ KLayout DRC and LVS and power analysis have not been run.
 
 ### Four-beam build
 
-All four-beam figures are on the final RTL, except the coverage row.
+Rows marked *final RTL* were measured on the RTL of this README. The other
+four-beam rows were measured on the RTL of the first four-beam build, before
+the packet deadline change, the requantization dither and the shared parking
+and settings logic, and were not run again.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 64 rows pass, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
-| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
+| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | final RTL: 69 rows pass, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
+| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | final RTL: 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
 | spectra lost in that run, per beam | 0 | 0 in every beam (300 accepted, no slot drop, no fill) | `make test BEAMS=4 TEST=target4_occupancy` |
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | missed: 794 of 800; beam 0 200 of 200 (lowest 0.801), beam 1 199, beam 2 196, beam 3 199 (lowest 0.786, widths 12 to 14) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
-| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.21 ns to spare, 312,115 cells, 80,162 flops, 55 macros; packet 0.13 ns to spare, 334,260 cells, 86,909 flops, 57 macros (worst slack by ideal clocks -6.26 and -9.29 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
+| full4 build, slow corner, 10.4 ns | no negative slack | final RTL, met by the synthesis estimate of the layout: stream 0.07 ns to spare, 311,435 cells, 80,169 flops, 55 macros; packet 0.16 ns to spare, 336,732 cells, 86,988 flops, 57 macros (worst slack by ideal clocks -6.19 and -8.27 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
@@ -325,8 +328,9 @@ than 2^31 samples.
   at a sweep boundary. Parking them in SRAM would save much of that area at
   the cost of a swap over several cycles. The packet front end keeps a whole
   reorder window per beam, with one set of settings registers for the four.
-  The full4 builds had 80,162 (stream) and 86,909 (packet) flops before the
-  settings were shared, against about 55,000 for one beam.
+  The full4 builds have 80,169 (stream) and 86,988 (packet) flops, against
+  about 55,000 for one beam (the packet build had 86,909 before the settings
+  were shared and the late-packet rule was added).
 - At an SK block end of any beam, rfi holds every beam's next spectrum for
   about three `NCHAN` cycles until the new flags are stored. Results do not
   depend on it, and credits keep it from costing a spectrum.
