@@ -220,7 +220,7 @@ and settings logic, and were not run again.
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | line and branch coverage, four-beam top-level rows of both variants | 90% each | 98.6% lines, 95.7% branches (stream 97.8% / 94.6%, packet 98.7% / 95.8%), from a run of the coverage script on the four-beam rows alone, before the last merges; the run of `make coverage` over both variants at one and four beams had not finished when this README was written | `make coverage` |
-| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
+| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | final RTL: 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 ## Known issues
 
