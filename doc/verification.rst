@@ -1433,8 +1433,8 @@ unit and follow one tracked entry where order matters.
        event, one, and a read returns the value before that cycle's event
      - PDR
 
-The window-4 job took 514 s of processor time (10 to 40 minutes of wall time on a loaded machine). The environment of the window
-proofs and what they leave out are given in *Front end and normalization*,
+The window-4 job took 514 s of processor time (10 to 40 minutes of wall time
+on a loaded machine). The environment of the window proofs and what they leave out are given in *Front end and normalization*,
 section *Verification*, and those of the buffer proof in *Dedispersion*.
 
 The concurrent twins of the counter job's properties sit in its harness. The
