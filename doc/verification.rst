@@ -1434,8 +1434,8 @@ unit and follow one tracked entry where order matters.
      - PDR
 
 The window-4 job took 514 s of processor time (10 to 40 minutes of wall time
-on a loaded machine). The environment of the window proofs and what they leave out are given in *Front end and normalization*,
-section *Verification*, and those of the buffer proof in *Dedispersion*.
+on a loaded machine). The environment of the window proofs and what they
+leave out are given in *Front end and normalization*, section *Verification*, and those of the buffer proof in *Dedispersion*.
 
 The concurrent twins of the counter job's properties sit in its harness. The
 unit row ``regs_cnt`` of the test list drives that harness with random
