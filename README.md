@@ -164,8 +164,11 @@ four states from unknown values, and the model's tests and target scripts.
 them. The four-beam rows are in `dv/tests/tests4.txt`. Each step's log is kept
 in `build/ci/`, and a failing step fails the run. The split is argued in
 *Verification*, section *Continuous integration*, with an estimate of about 25
-minutes on an idle 8-core machine from timed samples. A whole run has not been
-timed since the steps were put side by side. The tools behind these targets, their versions and commands are in `tools/`
+minutes on an idle 8-core machine from timed samples. A whole run of
+`.ci/run` on a clean clone with an empty HOME took 38 minutes on an 8-core
+machine that was also running synthesis and gate-level runs of both builds
+and other jobs, so the half hour it should take has not yet been shown. The
+tools behind these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
 ## Measured results
@@ -185,7 +188,7 @@ requantizer (`igz_norm_quant.sv`, outside synthesis).
 | S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | final RTL, pulse seed 7: 200 of 200, lowest 0.804, mean 0.907 (seed 8: 200 of 200, lowest 0.804; seed 9: 198 of 200, see *Known issues*) | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
-| line and branch coverage of the RTL, both variants | 90% each | release 1.0 RTL, one beam: 99.8% lines, 98.6% branches (the packet window's units `igz_prx_slots`, `igz_prx_seq`, `igz_prx_deadline` and `igz_prx_release` 100% of lines, 95.9% to 100% of branches) | `make coverage` |
+| line and branch coverage of the RTL, both variants at one and four beams | 90% each | final RTL: 99.9% lines (3,938 of 3,942), 98.9% branches (1,742 of 1,762), over 250 runs; the top-level rows alone, one beam: stream 97.7% / 95.3%, packet 98.0% / 95.7% | `make coverage` |
 | planted faults caught | 30, at most two waived | final RTL, 47 rows: 38 caught, 7 proved equivalent, 2 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | final RTL, stream: setup +1.577 / +3.567 ns, hold +0.233 / +0.094 ns, 0 DRC, 0 unrouted, 233,568 cells, 17 macros, 53% utilization; packet: setup +1.581 / +3.735 ns, hold +0.203 / +0.104 ns, 0 DRC, 0 unrouted, 243,155 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | final RTL, equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
@@ -219,7 +222,7 @@ and settings logic, and were not run again.
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| line and branch coverage, four-beam top-level rows of both variants | 90% each | 98.6% lines, 95.7% branches (stream 97.8% / 94.6%, packet 98.7% / 95.8%), from a run of the coverage script on the four-beam rows alone, before the last merges; the run of `make coverage` over both variants at one and four beams had not finished when this README was written | `make coverage` |
+| line and branch coverage, four-beam top-level rows of both variants | 90% each | final RTL: stream 98.8% lines / 95.8% branches, packet 98.9% / 96.2% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | final RTL: 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 
 ## Known issues
