@@ -292,6 +292,10 @@ than 2^31 samples.
   of more than 2^31 samples.
 - The reorder-window proof at window 4 took 514 s of processor time and 10
   to 40 minutes of wall time on a loaded machine.
+- CI should take about half an hour. Its steps now run side by side, and an
+  estimate from timed samples gives about 25 minutes on an idle 8-core
+  machine, but the one whole run on the final tree took 38 minutes on a
+  machine that was also running other jobs.
 - The assertion `a_load_zero_fv` of the packet window's settings
   (`igz_prx_settings`) checks registers that are not reset, so it fires for a cycle after a power-up reset
   shorter than four cycles. A fill decision needs them only once the hold
