@@ -26,7 +26,9 @@ package igz_pkg;
   localparam int unsigned CAND_FIFO_DEPTH = 32;
   localparam int unsigned BEAMS_LIMIT = 4;
   localparam int unsigned INPUT_SLOTS = 2;  // stream spectrum slots per beam at BEAMS > 1
-  localparam int unsigned STAGE_SLOTS = 4;  // dbuf staging slots (batches) per beam
+  localparam int unsigned STAGE_SLOTS = 4;  // dbuf staging slots (batches) per beam or tier
+  localparam int unsigned TIERS_LIMIT = 4;  // tiered build, one beam only
+  localparam int unsigned REGION_MIN = 256;  // smallest delay-line region of a tier, samples
 
   // Parameter sets of the three builds
   localparam int unsigned FULL_NCHAN = 256;
@@ -46,6 +48,8 @@ package igz_pkg;
   localparam int unsigned DM_W = 10;
   localparam int unsigned NDM_W = 11;
   localparam int unsigned DELAY_W = 11;
+  localparam int unsigned DELAY_SAT_W = 16;  // largest delay of a tier, saturating
+  localparam logic [DELAY_SAT_W-1:0] DELAY_SAT_MAX = '1;
   localparam int unsigned WORD_W = 9;
   localparam int unsigned ROUND_W = 4;
   localparam int unsigned POWER_W = 8;
@@ -61,8 +65,15 @@ package igz_pkg;
   localparam int unsigned WIDTH_CODE_W = 3;
   localparam int unsigned CNT_W = 32;
   localparam int unsigned BEAM_W = 2;
+  localparam int unsigned TIER_W = 2;
+  localparam int unsigned TIERS_W = 3;  // tier count 1..4
+  localparam int unsigned TIER_REGION_W = 12;  // region size in samples, 256..2048
+  localparam int unsigned TRIAL_POS_W = 21;  // signed one-tier trial position
+  localparam int unsigned REC_DM_W = 13;  // DM range of a record in one-tier trials
+  localparam logic [TRIAL_POS_W-1:0] POS_ZERO = TRIAL_POS_W'(1 << (TRIAL_POS_W - 1));  // offset binary
 
   typedef logic [BEAM_W-1:0] beam_t;  // zero at BEAMS = 1
+  typedef logic [TIER_W-1:0] tier_t;  // zero at TIERS = 1
   typedef logic [COUNT_W-1:0] count_t;  // source numbering of input spectra
   typedef logic [TIME_W-1:0] time_t;  // decimated sample time, compared by signed difference
   typedef logic [CHAN_W-1:0] chan_t;
@@ -83,6 +94,17 @@ package igz_pkg;
   // ==========================================================================
   // PLAN AND FRONT-END SETTINGS
   // ==========================================================================
+  // Plan of one tier. Tier 0's ndm and dm0 are those of the plan, and the
+  // fields formed by validation lay the tiers out in tier order.
+  typedef struct packed {
+    logic [NDM_W-1:0]    ndm;        // trials of the tier
+    logic [DM0_W-1:0]    dm0;        // first trial, in DM steps of the tier
+    logic [TIER_REGION_W-1:0] region;     // delay-line region, samples
+    logic [DELAY_W-1:0]  max_delay;  // largest delay in tier samples, formed by validation
+    logic [NDM_W-1:0]    row_base;   // first box and snr row, formed by validation
+    logic [WORD_W-1:0]   word_base;  // first delay-line word, formed by validation
+  } tier_plan_t;
+
   // Shadow plan as held by the registers. Units copy the fields they use when
   // the first data of a new epoch reaches them; the shadow is frozen until
   // the last unit has switched.
@@ -111,6 +133,8 @@ package igz_pkg;
     logic [15:0]        storm_hits;      // hits per batch
     logic [7:0]         storm_batches;
     logic [DELAY_W-1:0] max_delay;       // largest delay, formed by validation
+    logic [TIERS_W-1:0] tiers;           // PLAN_TIERS, one at TIERS = 1
+    tier_plan_t [TIERS_LIMIT-1:0] tier;  // tiers at or above PLAN_TIERS are zero
   } plan_t;
 
   // Front-end settings act at once and are not part of the plan.
@@ -169,8 +193,9 @@ package igz_pkg;
     logic    restart;  // statistics restarted, search must blank
     logic    epoch;    // plan epoch
     beam_t   beam;
-    count_t  count;    // counter of the first input spectrum of the sample
-    time_t   t;        // decimated sample time, t[1:0] is the lane in its batch
+    tier_t   tier;     // set by time-scrunching, zero before it
+    count_t  count;    // first input spectrum, of the last decimated sample in a tier sample
+    time_t   t;        // sample time in samples of the tier, t[1:0] is the lane in its batch
   } samp_t;
 
   // Fields of one norm sample, held in a tag slot while its channels are in flight
@@ -193,7 +218,8 @@ package igz_pkg;
   // Tags of a batch of four samples, staged with it in dbuf
   typedef struct packed {
     beam_t                        beam;
-    time_t                        t;        // time of lane 0, a multiple of 4
+    tier_t                        tier;
+    time_t                        t;        // time of lane 0 in tier samples, a multiple of 4
     logic [LANES-1:0][COUNT_W-1:0] count;
     logic [LANES-1:0]             fill;
     logic                         epoch;
@@ -229,7 +255,8 @@ package igz_pkg;
   // Hit from snr to clus
   typedef struct packed {
     beam_t  beam;
-    time_t  t;
+    tier_t  tier;
+    time_t  t;  // in samples of the tier
     count_t count;
     dm_t    dm;
     width_t width;
@@ -257,8 +284,13 @@ package igz_pkg;
     logic storm;
   } rec_flags_t;
 
+  // The high position bits are the top fields, so a one-tier FIFO leaves them out
+  localparam int unsigned REC_TOP_W = REC_DM_W - DM_W;
+
   typedef struct packed {
-    beam_t      beam;
+    logic [REC_TOP_W-1:0] dm_lo_top;  // lowest position bits 12:10, TIERS > 1 only
+    logic [REC_TOP_W-1:0] dm_hi_top;  // highest position bits 12:10, TIERS > 1 only
+    beam_t      beam;   // or the best member's tier at TIERS > 1
     count_t     count;  // best member, or storm start
     dm_t        dm;
     width_t     width;
@@ -278,7 +310,9 @@ package igz_pkg;
   endfunction
 
   function automatic logic [63:0] rec_beat1(rec_t rec);
-    rec_beat1 = {4'h0, rec.dm_hi, rec.dm_lo, 3'b000, rec.flags, rec.size, rec.snr};
+    rec_beat1 = {
+      1'b0, rec.dm_hi_top, rec.dm_hi, rec.dm_lo, rec.dm_lo_top, rec.flags, rec.size, rec.snr
+    };
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -326,6 +360,25 @@ package igz_pkg;
   localparam int unsigned BEAM_CNT_STRIDE = 128;
   localparam addr_t REG_COEF_BASE = 12'h400;  // 256 words
 
+  // Tier plan, TIERS > 1 only. Tier k's words sit at REG_TIER_BASE + TIER_STRIDE k;
+  // tier 0's NDM and DM0 are PLAN_NDM and PLAN_DM0, so its first word is PLAN_TIERS.
+  localparam addr_t REG_TIER_BASE = 12'h800;
+  localparam addr_t REG_PLAN_TIERS = 12'h800;
+  localparam int unsigned TIER_STRIDE = 16;
+  localparam int unsigned TIER_NDM = 0;
+  localparam int unsigned TIER_DM0 = 4;
+  localparam int unsigned TIER_REGION = 8;
+  localparam int unsigned TIER_MAX_DELAY = 12;  // read only
+  localparam int unsigned TIER_WORD_W = $clog2(TIER_STRIDE);
+
+  // Low address bits of a word in the tier block
+  typedef struct packed {
+    tier_t                  tier;
+    logic [TIER_WORD_W-1:0] word;  // TIER_NDM to TIER_MAX_DELAY
+  } tier_offset_t;
+
+  localparam int unsigned TIER_OFFSET_W = $bits(tier_offset_t);
+
   localparam logic [31:0] ID_VALUE = 32'h4947_5A46;  // "IGZF"
 
   // CTRL
@@ -343,9 +396,11 @@ package igz_pkg;
   localparam int unsigned STATUS_BLANK = 10;
   localparam int unsigned STATUS_BEAM_STORM_LSB = 16;  // BEAMS > 1 only, bit per beam
   localparam int unsigned STATUS_BEAM_BLANK_LSB = 20;  // BEAMS > 1 only, bit per beam
+  localparam int unsigned STATUS_TIER_BLANK_LSB = 20;  // TIERS > 1 only, bit per tier
 
   // BUILD
   localparam int unsigned BUILD_BEAMS_LSB = 12;  // BEAMS - 1, two bits
+  localparam int unsigned BUILD_TIERS_LSB = 14;  // TIERS - 1, two bits
 
   // IRQ_BEAM, beam of the latest event of each per-beam source
   localparam int unsigned IRQ_BEAM_STORM_START = 0;
@@ -362,7 +417,10 @@ package igz_pkg;
     CAUSE_SK     = 4'd4,  // SK block outside 16..256 or SK_LO > SK_HI
     CAUSE_NORM   = 4'd5,  // NORM_SHIFT outside 1..12
     CAUSE_WINDOW = 4'd6,  // W, DMWIN, SPAN_MAX or storm limits out of range
-    CAUSE_RATE   = 4'd7   // SNR_RATE outside 6..10
+    CAUSE_RATE   = 4'd7,  // SNR_RATE outside 6..10
+    CAUSE_ROWS   = 4'd8,  // NDM_k sum above NDM_MAX
+    CAUSE_REGION = 4'd9,  // REGION_k not a power of two in 256..2048, or sum above 2048
+    CAUSE_TIERS  = 4'd10  // PLAN_TIERS outside 1..TIERS
   } cause_e;
 
   // Interrupt sources

@@ -4,56 +4,57 @@ module igz_regs
 #(
     parameter int unsigned NCHAN   = 256,
     parameter int unsigned BEAMS   = 1,
-    parameter int unsigned NDM_MAX = 1024
+    parameter int unsigned NDM_MAX = 1024,
+    parameter int unsigned TIERS   = 1
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // AXI4-LITE
-    input  logic                            i_axil_awvalid,
-    output logic                            o_axil_awready,
-    input  addr_t                           i_axil_awaddr,
-    input  logic     [      2:0]            i_axil_awprot,
-    input  logic                            i_axil_wvalid,
-    output logic                            o_axil_wready,
-    input  logic     [     31:0]            i_axil_wdata,
-    input  logic     [      3:0]            i_axil_wstrb,
-    output logic                            o_axil_bvalid,
-    input  logic                            i_axil_bready,
-    output logic     [      1:0]            o_axil_bresp,
-    input  logic                            i_axil_arvalid,
-    output logic                            o_axil_arready,
-    input  addr_t                           i_axil_araddr,
-    input  logic     [      2:0]            i_axil_arprot,
-    output logic                            o_axil_rvalid,
-    input  logic                            i_axil_rready,
-    output logic     [     31:0]            o_axil_rdata,
-    output logic     [      1:0]            o_axil_rresp,
-    output logic                            o_irq,
+    input  logic                                  i_axil_awvalid,
+    output logic                                  o_axil_awready,
+    input  addr_t                                 i_axil_awaddr,
+    input  logic     [            2:0]            i_axil_awprot,
+    input  logic                                  i_axil_wvalid,
+    output logic                                  o_axil_wready,
+    input  logic     [           31:0]            i_axil_wdata,
+    input  logic     [            3:0]            i_axil_wstrb,
+    output logic                                  o_axil_bvalid,
+    input  logic                                  i_axil_bready,
+    output logic     [            1:0]            o_axil_bresp,
+    input  logic                                  i_axil_arvalid,
+    output logic                                  o_axil_arready,
+    input  addr_t                                 i_axil_araddr,
+    input  logic     [            2:0]            i_axil_arprot,
+    output logic                                  o_axil_rvalid,
+    input  logic                                  i_axil_rready,
+    output logic     [           31:0]            o_axil_rdata,
+    output logic     [            1:0]            o_axil_rresp,
+    output logic                                  o_irq,
     // PLAN
-    output plan_t                           o_plan,
-    output logic     [NCHAN-1:0]            o_mask,
-    output fe_cfg_t                         o_fe_cfg,
-    output logic                            o_plan_pending,
-    output logic                            o_plan_active,
-    input  logic                            i_plan_taken,
-    input  logic                            i_plan_done,
+    output plan_t                                 o_plan,
+    output logic     [      NCHAN-1:0]            o_mask,
+    output fe_cfg_t                               o_fe_cfg,
+    output logic                                  o_plan_pending,
+    output logic                                  o_plan_active,
+    input  logic                                  i_plan_taken,
+    input  logic                                  i_plan_done,
     // COEF READ PORT
-    input  logic                            i_coef_rd_en,
-    input  chan_t                           i_coef_rd_addr,
-    output coef_t                           o_coef_rd_data,
+    input  logic                                  i_coef_rd_en,
+    input  chan_t                                 i_coef_rd_addr,
+    output coef_t                                 o_coef_rd_data,
     // EVENTS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_ev_t   [BEAMS-1:0]            i_fe_ev,         // slot_drop only at BEAMS > 1
-    input  pkt_ev_t                         i_pkt_ev,
-    input  norm_ev_t                        i_norm_ev,
-    input  rfi_ev_t                         i_rfi_ev,
-    input  dd_ev_t                          i_dd_ev,
-    input  snr_ev_t                         i_snr_ev,
-    input  clus_ev_t [BEAMS-1:0]            i_clus_ev,
-    input  logic     [BEAMS-1:0][NCHAN-1:0] i_dead,
-    input  logic     [BEAMS-1:0][NCHAN-1:0] i_sk_flags,
-    input  logic     [BEAMS-1:0]            i_storm,
-    input  logic     [BEAMS-1:0]            i_blank
+    input  fe_ev_t   [      BEAMS-1:0]            i_fe_ev,         // slot_drop only at BEAMS > 1
+    input  pkt_ev_t                               i_pkt_ev,
+    input  norm_ev_t                              i_norm_ev,
+    input  rfi_ev_t                               i_rfi_ev,
+    input  dd_ev_t                                i_dd_ev,
+    input  snr_ev_t                               i_snr_ev,
+    input  clus_ev_t [      BEAMS-1:0]            i_clus_ev,
+    input  logic     [      BEAMS-1:0][NCHAN-1:0] i_dead,
+    input  logic     [      BEAMS-1:0][NCHAN-1:0] i_sk_flags,
+    input  logic     [      BEAMS-1:0]            i_storm,
+    input  logic     [BEAMS*TIERS-1:0]            i_blank
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -77,7 +78,8 @@ module igz_regs
     REGION_SKFLAG,
     REGION_CNT,
     REGION_BEAM_CNT,
-    REGION_COEF
+    REGION_COEF,
+    REGION_TIER
   } region_e;
 
   typedef enum logic [1:0] {
@@ -112,9 +114,18 @@ module igz_regs
       decode = REGION_BEAM_CNT;
     end else if ((addr >= REG_COEF_BASE) && (addr < REG_COEF_BASE + addr_t'(4 * NCHAN_LIMIT))) begin
       decode = REGION_COEF;
+    end else if ((TIERS > 1) && (addr >= REG_TIER_BASE) &&
+                 (addr < REG_TIER_BASE + addr_t'(TIER_STRIDE * TIERS))) begin
+      decode = REGION_TIER;
     end else begin
       decode = REGION_NONE;
     end
+  endfunction
+
+  // Read-only words of the tier block: the largest delays and tier 0's DM0 word
+  function automatic logic tier_read_only(tier_offset_t offset);
+    tier_read_only = (offset.word == TIER_WORD_W'(TIER_MAX_DELAY)) ||
+        ((offset.tier == '0) && (offset.word == TIER_WORD_W'(TIER_DM0)));
   endfunction
 
   // COEF word of a channel this build has
@@ -176,38 +187,39 @@ module igz_regs
   // ==========================================================================
   // STATE
   // ==========================================================================
-  logic    [NIRQ-1:0] irq_status_r;
-  logic    [NIRQ-1:0] irq_status_nxt;
-  logic    [NIRQ-1:0] irq_enable_r;
-  logic    [NIRQ-1:0] irq_enable_nxt;
-  logic    [NIRQ-1:0] irq_set;
-  logic    [NIRQ-1:0] irq_clear;
-  logic               irq_r;
-  logic               busy_r;
-  logic               status_pending_r;
-  logic               plan_pending_r;
-  logic               plan_err_r;
-  cause_e             cause_r;
-  logic               active_r;
-  logic               epoch_r;
-  logic    [    15:0] max_delay_r;
+  logic    [       NIRQ-1:0] irq_status_r;
+  logic    [       NIRQ-1:0] irq_status_nxt;
+  logic    [       NIRQ-1:0] irq_enable_r;
+  logic    [       NIRQ-1:0] irq_enable_nxt;
+  logic    [       NIRQ-1:0] irq_set;
+  logic    [       NIRQ-1:0] irq_clear;
+  logic                      irq_r;
+  logic                      busy_r;
+  logic                      status_pending_r;
+  logic                      plan_pending_r;
+  logic                      plan_err_r;
+  cause_e                    cause_r;
+  logic                      active_r;
+  logic                      epoch_r;
+  logic    [DELAY_SAT_W-1:0] max_delay_r;
 
   // ==========================================================================
   // WRITE DECODE
   // ==========================================================================
-  addr_t              wr_addr;
-  region_e            wr_region;
-  logic    [    31:0] wr_bits;  // byte strobes widened to bits
-  logic               wr_ctrl;
-  logic               wr_apply;
-  logic               wr_cnt_clear;
-  logic               wr_refused;
-  logic               wr_coef;
-  logic               wr_effect;
-  logic               coef_wr_grant;
+  addr_t                     wr_addr;
+  region_e                   wr_region;
+  logic    [           31:0] wr_bits;  // byte strobes widened to bits
+  logic                      wr_ctrl;
+  logic                      wr_apply;
+  logic                      wr_cnt_clear;
+  logic                      wr_tier_rw;
+  logic                      wr_refused;
+  logic                      wr_coef;
+  logic                      wr_effect;
+  logic                      coef_wr_grant;
 
   // The two low address bits are ignored, as for every word-wide register
-  logic               unused_addr_low;
+  logic                      unused_addr_low;
   assign unused_addr_low = ^{wr_addr_raw[1:0], rd_addr_raw[1:0]};
 
   assign wr_addr = {wr_addr_raw[ADDR_W-1:2], 2'b00};
@@ -220,8 +232,9 @@ module igz_regs
 
   // Every address of the plan ranges is refused while busy, COEF and MASK
   // words above NCHAN included, to keep the rule the same in every build.
+  assign wr_tier_rw = (wr_region == REGION_TIER) && !tier_read_only(wr_addr[TIER_OFFSET_W-1:0]);
   assign wr_refused = busy_r && ((wr_region == REGION_PLAN) || (wr_region == REGION_MASK) ||
-                                 (wr_region == REGION_COEF) || wr_apply);
+                                 (wr_region == REGION_COEF) || wr_tier_rw || wr_apply);
   assign wr_coef = (wr_region == REGION_COEF) && coef_in_build(wr_addr[9:2]) && !wr_refused;
 
   assign wr_ack = wr_req && (!wr_coef || coef_wr_grant);
@@ -240,25 +253,29 @@ module igz_regs
   // ==========================================================================
   // PLAN VALIDATION
   // ==========================================================================
-  logic                      apply_take;
-  logic                      scan_req;
-  logic   [  RAM_ADDR_W-1:0] scan_addr;
-  logic                      scan_grant;
-  coef_t                     ram_q_r;
-  logic                      valid_busy;
-  logic                      valid_done;
-  cause_e                    valid_cause;
-  logic   [DELAY_FULL_W-1:0] valid_delay;
-  logic                      plan_refused;
-  logic                      plan_accepted;
-  logic                      plan_switched;
+  logic                                       apply_take;
+  logic                                       scan_req;
+  logic   [  RAM_ADDR_W-1:0]                  scan_addr;
+  logic                                       scan_grant;
+  coef_t                                      ram_q_r;
+  logic                                       valid_busy;
+  logic                                       valid_done;
+  cause_e                                     valid_cause;
+  logic   [DELAY_FULL_W-1:0]                  valid_delay;
+  logic   [ TIERS_LIMIT-1:0][DELAY_SAT_W-1:0] valid_tier_delay;
+  logic   [ TIERS_LIMIT-1:0][      NDM_W-1:0] valid_row_base;
+  word_t  [ TIERS_LIMIT-1:0]                  valid_word_base;
+  logic                                       plan_refused;
+  logic                                       plan_accepted;
+  logic                                       plan_switched;
 
   assign apply_take = wr_effect && wr_apply;
 
   igz_regs_plan #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_plan (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -271,7 +288,10 @@ module igz_regs
       .o_busy      (valid_busy),
       .o_done      (valid_done),
       .o_cause     (valid_cause),
-      .o_delay     (valid_delay)
+      .o_delay     (valid_delay),
+      .o_tier_delay(valid_tier_delay),
+      .o_row_base  (valid_row_base),
+      .o_word_base (valid_word_base)
   );
 
   assign plan_refused  = valid_done && (valid_cause != CAUSE_NONE);
@@ -284,21 +304,25 @@ module igz_regs
   logic [31:0] shadow_rd_word;
 
   igz_regs_shadow #(
-      .NCHAN(NCHAN)
+      .NCHAN(NCHAN),
+      .TIERS(TIERS)
   ) u_shadow (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_en   (wr_effect),
-      .i_wr_addr (wr_addr),
-      .i_wr_data (wr_data),
-      .i_wr_bits (wr_bits),
-      .i_delay_en(plan_accepted),
-      .i_delay   (valid_delay[DELAY_W-1:0]),
-      .i_rd_addr (rd_addr),
-      .o_rd_word (shadow_rd_word),
-      .o_plan    (o_plan),
-      .o_mask    (o_mask),
-      .o_fe_cfg  (o_fe_cfg)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_en     (wr_effect),
+      .i_wr_addr   (wr_addr),
+      .i_wr_data   (wr_data),
+      .i_wr_bits   (wr_bits),
+      .i_delay_en  (plan_accepted),
+      .i_delay     (valid_delay[DELAY_W-1:0]),
+      .i_tier_delay(valid_tier_delay),
+      .i_row_base  (valid_row_base),
+      .i_word_base (valid_word_base),
+      .i_rd_addr   (rd_addr),
+      .o_rd_word   (shadow_rd_word),
+      .o_plan      (o_plan),
+      .o_mask      (o_mask),
+      .o_fe_cfg    (o_fe_cfg)
   );
 
   // ==========================================================================
@@ -322,7 +346,8 @@ module igz_regs
       end
 
       if (valid_done) begin
-        max_delay_r <= (valid_delay > DELAY_FULL_W'(16'hFFFF)) ? 16'hFFFF : valid_delay[15:0];
+        max_delay_r <= (valid_delay > DELAY_FULL_W'(DELAY_SAT_MAX)) ? DELAY_SAT_MAX :
+            valid_delay[DELAY_SAT_W-1:0];
       end
       if (plan_refused) begin
         busy_r     <= 1'b0;
@@ -350,6 +375,25 @@ module igz_regs
 
   assign o_plan_pending = plan_pending_r;
   assign o_plan_active  = active_r;
+
+  // Largest delay of each tier, tier 0's being MAX_DELAY
+  logic [TIERS_LIMIT-1:0][DELAY_SAT_W-1:0] tier_delay;
+
+  if (TIERS > 1) begin : g_tier_delay
+    logic [TIERS_LIMIT-1:1][DELAY_SAT_W-1:0] tier_delay_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tier_delay_r <= '0;
+      end else if (valid_done) begin
+        tier_delay_r <= valid_tier_delay[TIERS_LIMIT-1:1];
+      end
+    end
+
+    assign tier_delay = {tier_delay_r, max_delay_r};
+  end else begin : g_one_tier
+    assign tier_delay = '0;
+  end
 
   // ==========================================================================
   // COEF RAM
@@ -559,9 +603,16 @@ module igz_regs
     status_word[STATUS_BLANK] = |i_blank;
     if (BEAMS > 1) begin
       status_word[STATUS_BEAM_STORM_LSB+:BEAMS] = i_storm;
-      status_word[STATUS_BEAM_BLANK_LSB+:BEAMS] = i_blank;
+      status_word[STATUS_BEAM_BLANK_LSB+:BEAMS] = i_blank[BEAMS-1:0];
+    end
+    if (TIERS > 1) begin
+      status_word[STATUS_TIER_BLANK_LSB+:TIERS] = i_blank[TIERS-1:0];
     end
   end
+
+  tier_offset_t rd_tier;
+
+  assign rd_tier = rd_addr[TIER_OFFSET_W-1:0];
 
   always_comb begin
     rd_view = '0;
@@ -572,6 +623,7 @@ module igz_regs
           REG_BUILD: begin
             rd_view = {16'(NDM_MAX), 16'(NCHAN)};
             rd_view[BUILD_BEAMS_LSB+:BEAM_W] = BEAM_W'(BEAMS - 1);
+            rd_view[BUILD_TIERS_LSB+:TIER_W] = TIER_W'(TIERS - 1);
           end
           REG_STATUS: rd_view = status_word;
           REG_IRQ_STATUS: rd_view = 32'(irq_status_r);
@@ -583,6 +635,13 @@ module igz_regs
         endcase
       end
       REGION_PLAN, REGION_MASK, REGION_FE: rd_view = shadow_rd_word;
+      REGION_TIER: begin
+        if (rd_tier.word == TIER_WORD_W'(TIER_MAX_DELAY)) begin
+          rd_view = 32'(tier_delay[rd_tier.tier]);
+        end else begin
+          rd_view = shadow_rd_word;
+        end
+      end
       REGION_DEAD: rd_view = dead_pad[rd_addr[4:2]*WORD_BITS+:WORD_BITS];
       REGION_SKFLAG: rd_view = sk_pad[rd_addr[4:2]*WORD_BITS+:WORD_BITS];
       default: ;
@@ -636,10 +695,16 @@ module igz_regs
   initial begin
     a_build :
     assert ((NCHAN % WORD_BITS == 0) && (NCHAN <= NCHAN_LIMIT) && (NDM_MAX <= NDM_LIMIT) &&
-            (NDM_MAX % (DM_PER_GROUP * BEAMS) == 0) && ((BEAMS == 1) || (BEAMS == BEAMS_LIMIT)))
+            (NDM_MAX % (DM_PER_GROUP * BEAMS) == 0) && ((BEAMS == 1) || (BEAMS == BEAMS_LIMIT)) &&
+            ((TIERS == 1) || ((TIERS == TIERS_LIMIT) && (BEAMS == 1))))
     else
       $fatal(
-          1, "igz_regs: unsupported build NCHAN=%0d NDM_MAX=%0d BEAMS=%0d", NCHAN, NDM_MAX, BEAMS
+          1,
+          "igz_regs: unsupported build NCHAN=%0d NDM_MAX=%0d BEAMS=%0d TIERS=%0d",
+          NCHAN,
+          NDM_MAX,
+          BEAMS,
+          TIERS
       );
   end
 

@@ -1,29 +1,45 @@
-// Shadow plan, channel mask and front-end settings with their register views.
+// Shadow plan, tier plan, channel mask and front-end settings with their register views.
 module igz_regs_shadow
   import igz_pkg::*;
 #(
-    parameter int unsigned NCHAN = 256
+    parameter int unsigned NCHAN = 256,
+    parameter int unsigned TIERS = 1
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
     // REGISTER WRITE
-    input  logic                i_wr_en,
-    input  addr_t               i_wr_addr,
-    input  logic    [     31:0] i_wr_data,
-    input  logic    [     31:0] i_wr_bits,   // byte strobes widened to bits
+    input  logic                                       i_wr_en,
+    input  addr_t                                      i_wr_addr,
+    input  logic    [           31:0]                  i_wr_data,
+    input  logic    [           31:0]                  i_wr_bits,     // strobes widened to bits
     // VALIDATION RESULT
-    input  logic                i_delay_en,
-    input  delay_t              i_delay,
+    input  logic                                       i_delay_en,
+    input  delay_t                                     i_delay,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [TIERS_LIMIT-1:0][DELAY_SAT_W-1:0] i_tier_delay,  // used at TIERS > 1
+    input  logic    [TIERS_LIMIT-1:0][      NDM_W-1:0] i_row_base,
+    input  word_t   [TIERS_LIMIT-1:0]                  i_word_base,
+    /* verilator lint_on UNUSEDSIGNAL */
     // REGISTER READ
-    input  addr_t               i_rd_addr,
-    output logic    [     31:0] o_rd_word,
+    input  addr_t                                      i_rd_addr,
+    output logic    [           31:0]                  o_rd_word,
     // SETTINGS
-    output plan_t               o_plan,
-    output logic    [NCHAN-1:0] o_mask,
-    output fe_cfg_t             o_fe_cfg
+    output plan_t                                      o_plan,
+    output logic    [      NCHAN-1:0]                  o_mask,
+    output fe_cfg_t                                    o_fe_cfg
 );
 
   localparam int unsigned WORD_BITS = 32;
+
+  localparam tier_plan_t TIER_ZERO = '0;
+  localparam tier_plan_t TIER0_RESET = '{
+      ndm: '0,
+      dm0: '0,
+      region: TIER_REGION_W'(DEPTH),
+      max_delay: '0,
+      row_base: '0,
+      word_base: '0
+  };
 
   localparam plan_t PLAN_RESET = '{
       ndm: '0,
@@ -49,7 +65,9 @@ module igz_regs_shadow
       span_max: 16'd256,
       storm_hits: 16'd64,
       storm_batches: 8'd4,
-      max_delay: '0
+      max_delay: '0,
+      tiers: TIERS_W'(1),
+      tier: {{(TIERS_LIMIT - 1) {TIER_ZERO}}, TIER0_RESET}
   };
 
   localparam fe_cfg_t FE_RESET = '{
@@ -135,6 +153,49 @@ module igz_regs_shadow
     endcase
   endfunction
 
+  function automatic logic in_tier_block(addr_t addr);
+    return (TIERS > 1) && (addr >= REG_TIER_BASE) &&
+        (addr < REG_TIER_BASE + addr_t'(TIER_STRIDE * TIERS));
+  endfunction
+
+  // Tier block: word 0 of tier 0 is PLAN_TIERS, and its DM0 word is reserved.
+  // The largest delays are read in the register block.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] tier_word(plan_t plan, tier_offset_t offset);
+    tier_t tier;
+    tier = offset.tier;
+    tier_word = '0;
+    unique case (offset.word)
+      TIER_WORD_W'(TIER_NDM): tier_word = (tier == '0) ? 32'(plan.tiers) : 32'(plan.tier[tier].ndm);
+      TIER_WORD_W'(TIER_DM0): tier_word = (tier == '0) ? 32'h0 : 32'(plan.tier[tier].dm0);
+      TIER_WORD_W'(TIER_REGION): tier_word = 32'(plan.tier[tier].region);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic plan_t tier_update(plan_t plan, tier_offset_t offset, logic [31:0] value);
+    tier_t tier;
+    tier = offset.tier;
+    tier_update = plan;
+    unique case (offset.word)
+      TIER_WORD_W'(TIER_NDM): begin
+        if (tier == '0) begin
+          tier_update.tiers = value[TIERS_W-1:0];
+        end else begin
+          tier_update.tier[tier].ndm = value[NDM_W-1:0];
+        end
+      end
+      TIER_WORD_W'(TIER_DM0): begin
+        if (tier != '0) begin
+          tier_update.tier[tier].dm0 = value[DM0_W-1:0];
+        end
+      end
+      TIER_WORD_W'(TIER_REGION): tier_update.tier[tier].region = value[TIER_REGION_W-1:0];
+      default: ;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic [31:0] fe_word(fe_cfg_t fe, addr_t addr);
     fe_word = '0;
     unique case (addr)
@@ -175,10 +236,19 @@ module igz_regs_shadow
   logic                      wr_plan;
   logic                      wr_mask;
   logic                      wr_fe;
+  logic                      wr_tier;
+  logic                      rd_tier;
+  logic    [           31:0] tier_value;
 
   assign wr_plan = i_wr_en && (i_wr_addr >= REG_PLAN_NDM) && (i_wr_addr <= REG_PLAN_STORM);
   assign wr_mask = i_wr_en && (i_wr_addr >= REG_MASK_BASE) && (i_wr_addr < REG_FE_GAP);
-  assign wr_fe   = i_wr_en && (i_wr_addr >= REG_FE_GAP) && (i_wr_addr <= REG_FE_DST_PORT);
+  assign wr_fe = i_wr_en && (i_wr_addr >= REG_FE_GAP) && (i_wr_addr <= REG_FE_DST_PORT);
+
+  assign wr_tier = i_wr_en && in_tier_block(i_wr_addr);
+  assign rd_tier = in_tier_block(i_rd_addr);
+  assign tier_value = (tier_word(
+      plan_r, i_wr_addr[TIER_OFFSET_W-1:0]
+  ) & ~i_wr_bits) | (i_wr_data & i_wr_bits);
 
   always_comb begin
     plan_nxt = plan_r;
@@ -189,8 +259,18 @@ module igz_regs_shadow
       plan_nxt = plan_update(plan_r, i_wr_addr,
                              (plan_word(plan_r, i_wr_addr) & ~i_wr_bits) | (i_wr_data & i_wr_bits));
     end
+    if (wr_tier) begin
+      plan_nxt = tier_update(plan_r, i_wr_addr[TIER_OFFSET_W-1:0], tier_value);
+    end
     if (i_delay_en) begin
       plan_nxt.max_delay = i_delay;
+      if (TIERS > 1) begin
+        for (int unsigned k = 1; k < TIERS_LIMIT; k++) begin
+          plan_nxt.tier[k].max_delay = i_tier_delay[k][DELAY_W-1:0];
+          plan_nxt.tier[k].row_base  = i_row_base[k];
+          plan_nxt.tier[k].word_base = i_word_base[k];
+        end
+      end
     end
 
     if (wr_mask) begin
@@ -222,7 +302,30 @@ module igz_regs_shadow
   // ==========================================================================
   // OUTPUTS
   // ==========================================================================
-  assign o_plan = plan_r;
+  // Tier 0 repeats the one-tier fields, and tiers beyond PLAN_TIERS read as
+  // zero to the units. At TIERS = 1 the tier fields are constants.
+  always_comb begin
+    o_plan = plan_r;
+    o_plan.tier[0].ndm = plan_r.ndm;
+    o_plan.tier[0].dm0 = plan_r.dm0;
+    o_plan.tier[0].max_delay = plan_r.max_delay;
+    o_plan.tier[0].row_base = '0;
+    o_plan.tier[0].word_base = '0;
+    if (TIERS > 1) begin
+      for (int unsigned k = 0; k < TIERS_LIMIT; k++) begin
+        if ((k >= TIERS) || (k >= 32'(plan_r.tiers))) begin
+          o_plan.tier[k] = '0;
+        end
+      end
+    end else begin
+      o_plan.tiers = TIERS_W'(1);
+      o_plan.tier[0].region = TIER_REGION_W'(DEPTH);
+      for (int unsigned k = 1; k < TIERS_LIMIT; k++) begin
+        o_plan.tier[k] = '0;
+      end
+    end
+  end
+
   assign o_mask = mask_r;
 
   // Out-of-range settings act as the nearest legal value
@@ -243,6 +346,8 @@ module igz_regs_shadow
       o_rd_word = plan_word(plan_r, i_rd_addr);
     end else if ((i_rd_addr >= REG_MASK_BASE) && (i_rd_addr < REG_FE_GAP)) begin
       o_rd_word = mask_pad[i_rd_addr[4:2]*WORD_BITS+:WORD_BITS];
+    end else if (rd_tier) begin
+      o_rd_word = tier_word(plan_r, i_rd_addr[TIER_OFFSET_W-1:0]);
     end else begin
       o_rd_word = fe_word(fe_r, i_rd_addr);
     end
@@ -252,7 +357,8 @@ module igz_regs_shadow
 `ifndef SYNTHESIS
   // verilog_format: off
   a_one_region :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({wr_plan, wr_mask, wr_fe}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({wr_plan, wr_mask, wr_fe, wr_tier}));
   a_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_fe_cfg.gap_fill_max <= 4'(GAP_FILL_LIMIT)) && (o_fe_cfg.resync_run != '0));

@@ -70,7 +70,7 @@
 #define IGZ_STATUS_BLANK        (1u << 10)
 
 /* Causes of a refused plan, in STATUS.CAUSE, checked in the order
-   DECIM, NDM, NORM, SK, WINDOW, RATE, DELAY */
+   DECIM, TIERS, NDM, ROWS, REGION, NORM, SK, WINDOW, RATE, DELAY */
 #define IGZ_CAUSE_NONE      0u
 #define IGZ_CAUSE_DELAY     1u
 #define IGZ_CAUSE_DECIM     2u
@@ -79,6 +79,9 @@
 #define IGZ_CAUSE_NORM      5u
 #define IGZ_CAUSE_WINDOW    6u
 #define IGZ_CAUSE_RATE      7u
+#define IGZ_CAUSE_ROWS      8u   /* tiered build: NDM_k of the planned tiers over NDM_MAX */
+#define IGZ_CAUSE_REGION    9u   /* tiered build: a region size or the regions' sum */
+#define IGZ_CAUSE_TIERS     10u  /* PLAN_TIERS outside 1..TIERS */
 
 /* INTERRUPTS (IRQ_STATUS is write-one-to-clear, IRQ_ENABLE read-write) */
 #define IGZ_IRQ_PLAN_APPLIED    (1u << 0)
@@ -305,11 +308,102 @@ enum igz_beam_counter {
 
 #endif /* IGZ_BEAMS */
 
+/* TIERED BUILD (BUILD[15:14] = 3); define IGZ_TIERS as 4 to use it.
+   These offsets answer DECERR in the builds without tiers. */
+#if defined(IGZ_TIERS) && (IGZ_TIERS > 1)
+
+#if defined(IGZ_BEAMS) && (IGZ_BEAMS > 1)
+#error "the tiered build has one beam"
+#endif
+
+/* Tier 0's trials are IGZ_PLAN_NDM and IGZ_PLAN_DM0, which the two tier
+   macros give for k = 0, and 0x804 reads zero.
+   NDM_k and DM0_k take the masks of PLAN_NDM and PLAN_DM0. */
+#define IGZ_PLAN_TIERS          0x800u
+#define IGZ_PLAN_TIER_NDM(k)    ((k) == 0 ? IGZ_PLAN_NDM : 0x800u + 0x10u * (uint32_t)(k))
+#define IGZ_PLAN_TIER_DM0(k)    ((k) == 0 ? IGZ_PLAN_DM0 : 0x804u + 0x10u * (uint32_t)(k))   /* tier's DM steps */
+#define IGZ_PLAN_REGION(k)      (0x808u + 0x10u * (uint32_t)(k))   /* k = 0..3, samples */
+#define IGZ_TIER_MAX_DELAY(k)   (0x80Cu + 0x10u * (uint32_t)(k))   /* k = 0..3, read only */
+
+#define IGZ_NUM_TIERS           4u
+#define IGZ_PLAN_TIERS_MASK     0x00000007u
+#define IGZ_PLAN_REGION_MASK    0x00000FFFu
+#define IGZ_TIER_MAX_DELAY_MASK 0x0000FFFFu   /* saturates, zero for tiers at or above PLAN_TIERS */
+
+#define IGZ_RESET_PLAN_TIERS    0x00000001u
+#define IGZ_RESET_PLAN_REGION_0 0x00000800u
+
+#define IGZ_BUILD_TIERS_SHIFT   14u   /* TIERS - 1 */
+#define IGZ_BUILD_TIERS_MASK    0x0000C000u
+#undef  IGZ_BUILD_NCHAN_MASK          /* NCHAN keeps bits 11:0 beside the tier count */
+#define IGZ_BUILD_NCHAN_MASK    0x00000FFFu
+
+/* Blanking of each tier; STATUS.BLANK is their OR */
+#define IGZ_STATUS_TIER_BLANK_SHIFT 20u
+#define IGZ_STATUS_TIER_BLANK_MASK  0x00F00000u
+
+/* Limits checked on APPLY: regions of 256 to 2048 samples and a power of two,
+   at most 2048 in all, NDM_k at most NDM_MAX in all, and each tier's largest
+   delay + 8 within its region */
+#define IGZ_REGION_MIN          256u
+
+/* No plan reaches past (1024 - 8) x 8 = 8128 decimated samples. Regions of
+   256, 256, 512 and 1024, trials 160, 80, 240 and 480, DM0 of 0, 80, 80 and
+   160 and a largest COEF of 102220 give largest delays of 248, 248, 498 and
+   997 tier samples, so tier 3 reaches 7976 decimated samples. */
+
+/* A switch with more than one tier in the old or the new plan comes at a
+   multiple of 4 x 2^(T-1) decimated samples, T the larger tier count. */
+
+/* Candidate record. Beat 0 carries the best member's tier, and its DM index
+   and width are that tier's trial and samples. The trigger comes within
+   W + 8 sample periods (2^k decimated periods) of the tier the cluster
+   waits on. The lowest and highest positions of beat 1 are one-tier
+   trials, 2^k (DM0_k + d) - DM0_0, clipped to 0..8191, each split into
+   bits 9:0 and 12:10. */
+#define IGZ_REC0_TIER_SHIFT         61u
+#define IGZ_REC0_TIER_MASK          0x6000000000000000ull
+#define IGZ_REC1_LOW_POS_SHIFT      40u   /* bits 9:0 */
+#define IGZ_REC1_LOW_POS_MASK       0x0003FF0000000000ull
+#define IGZ_REC1_LOW_POS_TOP_SHIFT  37u   /* bits 12:10 */
+#define IGZ_REC1_LOW_POS_TOP_MASK   0x000000E000000000ull
+#define IGZ_REC1_HIGH_POS_SHIFT     50u   /* bits 9:0 */
+#define IGZ_REC1_HIGH_POS_MASK      0x0FFC000000000000ull
+#define IGZ_REC1_HIGH_POS_TOP_SHIFT 60u   /* bits 12:10 */
+#define IGZ_REC1_HIGH_POS_TOP_MASK  0x7000000000000000ull
+
+static inline uint32_t igz_rec_tier(uint64_t beat0)
+{
+    return (uint32_t)((beat0 & IGZ_REC0_TIER_MASK) >> IGZ_REC0_TIER_SHIFT);
+}
+
+static inline uint32_t igz_rec_low_position(uint64_t beat1)
+{
+    uint64_t top = (beat1 & IGZ_REC1_LOW_POS_TOP_MASK) >> IGZ_REC1_LOW_POS_TOP_SHIFT;
+    return (uint32_t)(((beat1 & IGZ_REC1_LOW_POS_MASK) >> IGZ_REC1_LOW_POS_SHIFT) | (top << 10));
+}
+
+static inline uint32_t igz_rec_high_position(uint64_t beat1)
+{
+    uint64_t top = (beat1 & IGZ_REC1_HIGH_POS_TOP_MASK) >> IGZ_REC1_HIGH_POS_TOP_SHIFT;
+    return (uint32_t)(((beat1 & IGZ_REC1_HIGH_POS_MASK) >> IGZ_REC1_HIGH_POS_SHIFT) | (top << 10));
+}
+
+/* First trial of tier k that continues tier k - 1 without a gap in position.
+   The host sets it; the block neither needs nor checks it. */
+static inline uint32_t igz_tier_next_dm0(uint32_t dm0_below, uint32_t ndm_below)
+{
+    return (dm0_below + ndm_below) / 2u;
+}
+
+#endif /* IGZ_TIERS */
+
 /* HELPERS */
 #define IGZ_FIELD_GET(reg, name)  (((reg) & name##_MASK) >> name##_SHIFT)
 #define IGZ_FIELD_PREP(name, val) (((uint32_t)(val) << name##_SHIFT) & name##_MASK)
 
-/* Largest delay of a plan as validation forms it, for a host-side check */
+/* Largest delay of a plan as validation forms it, for a host-side check. In
+   the tiered build it gives tier k's from DM0_k and NDM_k, in its samples. */
 static inline uint32_t igz_largest_delay(uint32_t coef_max, uint32_t dm0, uint32_t ndm)
 {
     uint64_t last = (dm0 + ndm == 0u) ? 0u : (uint64_t)dm0 + ndm - 1u;
