@@ -593,6 +593,7 @@ module igz_rfi
     out_samp.count = rd2_attr.header.count;
     out_samp.t = rd2_attr.header.t;
     out_samp.beam = rd2_attr.header.beam;
+    out_samp.tier = '0;
   end
 
   igz_fifo #(
