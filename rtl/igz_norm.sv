@@ -3,7 +3,8 @@ module igz_norm
   import igz_pkg::*;
 #(
     parameter int unsigned NCHAN = 256,
-    parameter int unsigned BEAMS = 1
+    parameter int unsigned BEAMS = 1,
+    parameter int unsigned TIERS = 1
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -106,6 +107,7 @@ module igz_norm
   igz_norm_decim #(
       .NCHAN(NCHAN),
       .BEAMS(BEAMS),
+      .TIERS(TIERS),
       .TAGS (TAGS)
   ) u_decim (
       .i_clk         (i_clk),
@@ -270,6 +272,7 @@ module igz_norm
     out_data.epoch = tag_r[fifo_head.tag].epoch;
     out_data.count = tag_r[fifo_head.tag].count;
     out_data.beam = tag_r[fifo_head.tag].beam;
+    out_data.tier = '0;
     out_data.t = tag_r[fifo_head.tag].t;
   end
 

@@ -4,6 +4,7 @@ module igz_norm_decim
 #(
     parameter  int unsigned NCHAN = 256,
     parameter  int unsigned BEAMS = 1,
+    parameter  int unsigned TIERS = 1,
     parameter  int unsigned TAGS  = 4,
     localparam int unsigned CH_W  = $clog2(NCHAN),
     localparam int unsigned TAG_W = $clog2(TAGS)
@@ -203,10 +204,53 @@ module igz_norm_decim
   logic grp_restart;
   count_t grp_count;
   logic write_tag;
+
+  // TIER ALIGNMENT
+  // With tiers the switch waits for a multiple of 4 x 2^(T-1), T the larger
+  // tier count of the plan in force and the pending one, so that no tier
+  // batch straddles it. Before the first plan t is zero and always aligned.
+  logic switch_time;
+
+  if (TIERS > 1) begin : g_tier_align
+    localparam int unsigned ALIGN_W = TIERS_LIMIT + 1;  // time bits of 4 x 2^(T-1) at T = 4
+
+    logic [TIERS_W-1:0] force_tiers_r;
+    logic [TIERS_W-1:0] pending_tiers_r;
+    logic [TIERS_W-1:0] larger_tiers;
+    logic [ALIGN_W-1:0] low_mask;
+
+    assign larger_tiers = (pending_tiers_r > force_tiers_r) ? pending_tiers_r : force_tiers_r;
+
+    always_comb begin
+      case (larger_tiers)
+        TIERS_W'(0), TIERS_W'(1): low_mask = ALIGN_W'(3);
+        TIERS_W'(2): low_mask = ALIGN_W'(7);
+        TIERS_W'(3): low_mask = ALIGN_W'(15);
+        default: low_mask = '1;
+      endcase
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        force_tiers_r   <= TIERS_W'(1);
+        pending_tiers_r <= TIERS_W'(1);
+      end else begin
+        pending_tiers_r <= i_plan.tiers;
+        if (spec_start && take) begin
+          force_tiers_r <= pending_tiers_r;
+        end
+      end
+    end
+
+    assign switch_time = ((t_b[ALIGN_W-1:0] & low_mask) == '0);
+  end else begin : g_plain_align
+    assign switch_time = (t_b[1:0] == 2'b00);
+  end
+
   assign in_fire = in_valid_r;
   assign spec_start = in_fire && in_spec_r.first;
   assign group_start = (phase_b == '0) || in_spec_r.resync || regroup_b;
-  assign take = group_start && pending_r && !taken_r && (t_b[1:0] == 2'b00);
+  assign take = group_start && pending_r && !taken_r && switch_time;
   assign drop_now = !plan_valid_r && !take;
   assign plan_cur = take ? plan_in_r : plan_r;
   assign epoch_cur = take ? !epoch_r : epoch_r;
@@ -781,6 +825,18 @@ module igz_norm_decim
       in_fire && in_spec_r.fill |-> (in_spec_r.power == '0));
   a_plan_taken_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_plan_taken |=> !o_plan_taken);
+
+  // The switch grid is chosen from a copy of the pending plan's tier count,
+  // which is exact only while the shadow plan stays frozen
+  if (TIERS > 1) begin : g_tier_check
+    a_pending_tiers_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && $past(
+        pending_r
+    ) |-> $stable(
+        g_tier_align.pending_tiers_r
+    ))
+    else $error("igz_norm: pending tier count changed while the plan was pending");
+  end
 `endif
 
 endmodule
