@@ -4,6 +4,7 @@ module igz_sum
 #(
     parameter  int unsigned NCHAN = FULL_NCHAN,
     parameter  int unsigned BEAMS = 1,
+    parameter  int unsigned TIERS = 1,
     localparam int unsigned NENG  = NCHAN / CHAN_PER_BANK
 ) (
     input  logic                      i_clk,
@@ -171,6 +172,9 @@ module igz_sum
 
   a_dd_beam :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dd_valid |-> (32'(o_dd.tags.beam) < BEAMS));
+
+  a_dd_tier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dd_valid |-> (32'(o_dd.tags.tier) < TIERS));
 `endif
 `endif
 
