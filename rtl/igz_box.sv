@@ -3,12 +3,16 @@ module igz_box
   import igz_pkg::*;
 #(
     parameter int unsigned NDM_MAX = 1024,
-    parameter int unsigned BEAMS   = 1
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 1
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  logic      i_dd_valid,
     input  dd_beat_t  i_dd,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  plan_t     i_plan,       // row bases, used at TIERS > 1
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_box_valid,
     output box_beat_t o_box
 );
@@ -91,14 +95,58 @@ module igz_box
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ==========================================================================
+  // TIER ROWS
+  // ==========================================================================
+  logic [ROW_ADDR_W-1:0] row_in;  // of the arriving beat
+  logic [ROW_ADDR_W-1:0] row_s2;  // of the beat being written back
+
+  if (TIERS > 1) begin : g_tier_rows
+    // The shadow plan may already hold the next plan while old-epoch batches
+    // are still swept, so the row bases are copied at the first beat of an
+    // epoch and that beat takes them straight from the plan.
+    logic                  started_r;
+    logic                  epoch_r;
+    logic                  new_epoch;
+    logic [ROW_ADDR_W-1:0] base_r    [TIERS];
+    logic [ROW_ADDR_W-1:0] base_in;
+    logic [ROW_ADDR_W-1:0] row_s1_r;
+    logic [ROW_ADDR_W-1:0] row_s2_r;
+
+    assign new_epoch = !started_r || (i_dd.tags.epoch != epoch_r);
+    assign base_in = new_epoch ? ROW_ADDR_W'(i_plan.tier[i_dd.tags.tier].row_base) :
+                                 base_r[i_dd.tags.tier];
+    assign row_in = base_in + ROW_ADDR_W'(i_dd.dm);
+    assign row_s2 = row_s2_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        started_r <= 1'b0;
+        epoch_r   <= 1'b0;
+      end else if (i_dd_valid) begin
+        started_r <= 1'b1;
+        epoch_r   <= i_dd.tags.epoch;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_dd_valid && new_epoch) begin
+        for (int k = 0; k < TIERS; k++) begin
+          base_r[k] <= ROW_ADDR_W'(i_plan.tier[k].row_base);
+        end
+      end
+      row_s1_r <= row_in;
+      row_s2_r <= row_s1_r;
+    end
+  end else begin : g_rows
+    assign row_in = row_of(i_dd.dm, i_dd.tags.beam);
+    assign row_s2 = row_of(beat_s2_r.dm, beat_s2_r.tags.beam);
+  end
+
   // Read on arrival, write back two cycles later from the registered row
-  assign ram_en = i_dd_valid || valid_s2_r;
-  assign ram_we = valid_s2_r;
-  assign ram_addr = valid_s2_r ? row_of(
-      beat_s2_r.dm, beat_s2_r.tags.beam
-  ) : row_of(
-      i_dd.dm, i_dd.tags.beam
-  );
+  assign ram_en   = i_dd_valid || valid_s2_r;
+  assign ram_we   = valid_s2_r;
+  assign ram_addr = valid_s2_r ? row_s2 : row_in;
 
   igz_ram_1p #(
       .DEPTH(NDM_MAX),
@@ -203,6 +251,14 @@ module igz_box
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dd_valid |-> (32'(i_dd.dm) < BEAM_NDM) && (32'(i_dd.tags.beam) < BEAMS))
   else $error("igz_box: DM %0d of beam %0d beyond the beam's rows", i_dd.dm, i_dd.tags.beam);
+
+  if (TIERS > 1) begin : g_tier_checks
+    a_tier_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_dd_valid |-> (32'(i_dd.tags.tier) < TIERS) &&
+                       (32'(g_tier_rows.base_in) + 32'(i_dd.dm) < NDM_MAX))
+    else $error("igz_box: trial %0d of tier %0d beyond the rows", i_dd.dm, i_dd.tags.tier);
+  end
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_dd_valid));

@@ -2,21 +2,23 @@
 module igz_snr
   import igz_pkg::*;
 #(
-    parameter int unsigned NDM_MAX = 1024,
-    parameter int unsigned BEAMS   = 1
+    parameter  int unsigned NDM_MAX  = 1024,
+    parameter  int unsigned BEAMS    = 1,
+    parameter  int unsigned TIERS    = 1,
+    localparam int unsigned CONTEXTS = BEAMS * TIERS
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_box_valid,
-    input  box_beat_t             i_box,
-    input  plan_t                 i_plan,
-    output logic                  o_ready,
-    output logic                  o_hit_valid,
-    output hit_t                  o_hit,
-    output logic                  o_batch_valid,
-    output batch_ev_t             o_batch,
-    output logic      [BEAMS-1:0] o_blank,
-    output snr_ev_t               o_ev
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_box_valid,
+    input  box_beat_t                i_box,
+    input  plan_t                    i_plan,
+    output logic                     o_ready,
+    output logic                     o_hit_valid,
+    output hit_t                     o_hit,
+    output logic                     o_batch_valid,
+    output batch_ev_t                o_batch,
+    output logic      [CONTEXTS-1:0] o_blank,
+    output snr_ev_t                  o_ev
 );
 
   // ==========================================================================
@@ -71,12 +73,65 @@ module igz_snr
     end
   endfunction
 
+  group_t tier_first;  // groups of the arriving beat's tier, TIERS > 1
+  group_t tier_last;
+  group_t group_in;
+
+  if (TIERS > 1) begin : g_tier_groups
+    // The shadow plan may already hold the next plan while old-epoch batches
+    // are still swept, so the tier layout is copied at the first beat of an
+    // epoch and that beat takes it straight from the plan.
+    logic       started_r;
+    logic       epoch_r;
+    logic       new_epoch;
+    group_t     first_r                            [TIERS];
+    group_t     last_r                             [TIERS];
+    /* verilator lint_off UNUSEDSIGNAL */
+    tier_plan_t tier_plan;  // of the arriving beat
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function automatic group_t last_of(logic [NDM_W-1:0] row_base, logic [NDM_W-1:0] ndm);
+      last_of = group_t'((row_base + ndm - NDM_W'(DM_PER_GROUP)) >> POS_W);
+    endfunction
+
+    assign new_epoch = !started_r || (i_box.tags.epoch != epoch_r);
+    assign tier_plan = i_plan.tier[i_box.tags.tier];
+    assign tier_first = new_epoch ? group_t'(tier_plan.row_base >> POS_W) :
+                                    first_r[i_box.tags.tier];
+    assign tier_last = new_epoch ? last_of(
+        tier_plan.row_base, tier_plan.ndm
+    ) : last_r[i_box.tags.tier];
+    assign group_in = tier_first + group_t'(i_box.dm >> POS_W);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        started_r <= 1'b0;
+        epoch_r   <= 1'b0;
+      end else if (i_box_valid) begin
+        started_r <= 1'b1;
+        epoch_r   <= i_box.tags.epoch;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_box_valid && new_epoch) begin
+        for (int k = 0; k < TIERS; k++) begin
+          first_r[k] <= group_t'(i_plan.tier[k].row_base >> POS_W);
+          last_r[k]  <= last_of(i_plan.tier[k].row_base, i_plan.tier[k].ndm);
+        end
+      end
+    end
+  end else begin : g_groups
+    assign tier_first = '0;
+    assign tier_last  = '0;
+    assign group_in   = group_of(i_box.dm, i_box.tags.beam);
+  end
+
   box_beat_t              beat_r;
   logic      [ POS_W-1:0] pos_r;
   logic      [ POS_W-1:0] pos;
   logic                   group_first;
   logic                   group_last;
-  group_t                 group_in;
   group_t                 group_r;
   logic                   group_first_r;
   logic                   group_last_r;
@@ -86,7 +141,6 @@ module igz_snr
   assign pos         = i_box.first_dm ? '0 : pos_r;
   assign group_first = (pos == '0);
   assign group_last  = (pos == '1);
-  assign group_in    = group_of(i_box.dm, i_box.tags.beam);
   assign sweep_start = i_box_valid && i_box.first_dm;
 
   always_ff @(posedge i_clk) begin
@@ -124,12 +178,13 @@ module igz_snr
   logic [      3:0] snr_rate;
 
   igz_snr_plan #(
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_plan (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sweep_start(sweep_start),
-      .i_beam       (i_box.tags.beam),
+      .i_ctx        ((TIERS > 1) ? i_box.tags.tier : i_box.tags.beam),
       .i_epoch      (i_box.tags.epoch),
       .i_restart    (i_box.tags.restart),
       .i_time       (i_box.tags.t),
@@ -160,6 +215,7 @@ module igz_snr
   igz_snr_stats #(
       .NDM_MAX(NDM_MAX),
       .BEAMS  (BEAMS),
+      .TIERS  (TIERS),
       .MEAN_W (MEAN_W),
       .DEV_W  (DEV_W),
       .THRS_W (THRS_W),
@@ -180,6 +236,8 @@ module igz_snr
       .i_group_last (group_last),
       .i_group_in   (group_in),
       .i_beam       (i_box.tags.beam),
+      .i_tier_first (tier_first),
+      .i_tier_last  (tier_last),
       .i_group      (group_r),
       .i_slot       (slot_r),
       .i_clear      (stats_clear),
@@ -444,6 +502,19 @@ module igz_snr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_box_valid |-> (32'(i_box.tags.beam) < BEAMS) && (32'(i_box.dm) < NDM_MAX / BEAMS))
   else $error("igz_snr: DM %0d of beam %0d beyond the beam's trials", i_box.dm, i_box.tags.beam);
+
+  if (TIERS > 1) begin : g_tier_checks
+    a_tier_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_box_valid |-> (32'(i_box.tags.tier) < TIERS) &&
+                        (group_in <= tier_last) && (tier_first <= tier_last))
+    else $error("igz_snr: trial %0d beyond the groups of tier %0d", i_box.dm, i_box.tags.tier);
+
+    a_sweep_one_tier :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_box_valid && !i_box.first_dm) |-> (i_box.tags.tier == beat_r.tags.tier))
+    else $error("igz_snr: tier changed inside a sweep");
+  end
 
   a_sweep_one_beam :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

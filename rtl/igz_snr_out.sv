@@ -124,6 +124,7 @@ module igz_snr_out
     hit_r.fill      <= rec_r.tags.fill[emit_lane];
     hit_r.epoch     <= rec_r.tags.epoch;
     hit_r.beam      <= rec_r.tags.beam;
+    hit_r.tier      <= rec_r.tags.tier;
     batch_r.last    <= !emit_start;
     batch_r.blanked <= rec_r.blanked;
     batch_r.tags    <= rec_r.tags;

@@ -4,6 +4,7 @@ module igz_snr_stats
 #(
     parameter  int unsigned NDM_MAX = 1024,
     parameter  int unsigned BEAMS   = 1,
+    parameter  int unsigned TIERS   = 1,
     parameter  int unsigned MEAN_W  = 22,
     parameter  int unsigned DEV_W   = 22,
     parameter  int unsigned THRS_W  = 23,
@@ -28,6 +29,8 @@ module igz_snr_stats
     input  logic        [GROUP_W-1:0]              i_group_in,
     /* verilator lint_off UNUSEDSIGNAL */
     input  beam_t                                  i_beam,         // of the arriving beat
+    input  logic        [GROUP_W-1:0]              i_tier_first,   // groups of its tier, TIERS > 1
+    input  logic        [GROUP_W-1:0]              i_tier_last,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [GROUP_W-1:0]              i_group,        // of the last beat taken
     input  logic        [ SLOT_W-1:0]              i_slot,         // cycles since that beat
@@ -88,18 +91,23 @@ module igz_snr_stats
   // ==========================================================================
   localparam int unsigned BEAM_NGROUP = NGROUP / BEAMS;
 
-  age_t              group_age_r                                   [NGROUP];
-  run_t              group_run_r                                   [NGROUP];
+  age_t              group_age_r                                        [NGROUP];
+  run_t              group_run_r                                        [NGROUP];
   age_t              age_cur_r;  // state of the group being scored
   run_t              run_cur_r;
   age_t              age_upd;
   run_t              run_upd;
-  logic [NGROUP-1:0] group_clear;  // groups of the sweep's beam
+  logic [NGROUP-1:0] group_clear;  // groups of the sweep's beam or tier
 
-  // A restart clears only the groups of the beam it belongs to
+  // A restart clears only the groups of the beam or tier it belongs to
   always_comb begin
     for (int unsigned g = 0; g < NGROUP; g++) begin
-      group_clear[g] = sweep_start && i_clear && ((BEAMS == 1) || (g / BEAM_NGROUP == 32'(i_beam)));
+      if (TIERS > 1) begin
+        group_clear[g] = sweep_start && i_clear && (g >= 32'(i_tier_first)) &&
+                         (g <= 32'(i_tier_last));
+      end else begin
+        group_clear[g] = sweep_start && i_clear && ((BEAMS == 1) || (g / BEAM_NGROUP == 32'(i_beam)));
+      end
     end
   end
 
