@@ -2,7 +2,8 @@
 module igz_clus
   import igz_pkg::*;
 #(
-    parameter int unsigned BEAMS = 1
+    parameter int unsigned BEAMS = 1,
+    parameter int unsigned TIERS = 1
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -33,10 +34,13 @@ module igz_clus
   // TYPES
   // ==========================================================================
   localparam int unsigned EVENT_DEPTH = 16;
-  localparam int unsigned HITS_W = 17;  // hits per batch, saturating above any STORM_HITS
   localparam int unsigned RUN_W = 8;
-  localparam int unsigned LENGTH_W = 16;
   localparam int unsigned TRIG_W = 8;
+  localparam int unsigned CONTEXTS = BEAMS * TIERS;
+  localparam int unsigned POS_W = (TIERS > 1) ? TRIAL_POS_W : DM_W;
+  localparam logic [POS_W-1:0] STORM_POS = (TIERS > 1) ? POS_W'(POS_ZERO) : '0;
+
+  typedef logic [POS_W-1:0] pos_t;  // DM, or one-tier position offset by 2^20
 
   typedef enum logic [1:0] {
     EV_HIT,
@@ -44,10 +48,11 @@ module igz_clus
     EV_END
   } ev_kind_e;
 
-  // Hits and the batch fields the unit uses share one buffer entry. The beam
-  // is the top field, so the one-beam buffer leaves it out.
+  // Hits and the batch fields the unit uses share one buffer entry. The
+  // context (beam or tier) is the top field, so the one-context buffer leaves
+  // it out.
   typedef struct packed {
-    beam_t    beam;
+    beam_t    ctx;
     ev_kind_e kind;
     time_t    t;
     count_t   count;
@@ -58,7 +63,7 @@ module igz_clus
     logic     epoch;
   } event_t;
 
-  localparam int unsigned EVENT_W = $bits(event_t) - ((BEAMS > 1) ? 0 : BEAM_W);
+  localparam int unsigned EVENT_W = $bits(event_t) - ((CONTEXTS > 1) ? 0 : BEAM_W);
 
   typedef enum logic [2:0] {
     SQ_IDLE,
@@ -71,7 +76,7 @@ module igz_clus
   // ==========================================================================
   // EVENT BUFFER
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // one beam: the beam field is not buffered
+  /* verilator lint_off UNUSEDSIGNAL */  // one context: the context field is not buffered
   event_t in_event;
   /* verilator lint_on UNUSEDSIGNAL */
   logic in_valid;
@@ -84,13 +89,13 @@ module igz_clus
   always_comb begin
     in_event = '0;
     if (i_batch_valid) begin
-      in_event.beam = (BEAMS > 1) ? i_batch.tags.beam : '0;
+      in_event.ctx = (BEAMS > 1) ? i_batch.tags.beam : (TIERS > 1) ? i_batch.tags.tier : '0;
       in_event.kind = i_batch.last ? EV_END : EV_START;
       in_event.t = i_batch.tags.t;
       in_event.count = i_batch.tags.count[0];
       in_event.epoch = i_batch.tags.epoch;
     end else begin
-      in_event.beam = (BEAMS > 1) ? i_hit.beam : '0;
+      in_event.ctx = (BEAMS > 1) ? i_hit.beam : (TIERS > 1) ? i_hit.tier : '0;
       in_event.kind = EV_HIT;
       in_event.t = i_hit.t;
       in_event.count = i_hit.count;
@@ -125,60 +130,51 @@ module igz_clus
   // ==========================================================================
   // PLAN
   // ==========================================================================
-  logic                  plan_loaded_r;
-  logic                  epoch_r;
-  logic   [         7:0] w_r;
-  dm_t                   dmwin_r;
-  logic   [        15:0] span_max_r;
-  logic   [        15:0] storm_hits_r;
-  logic   [   RUN_W-1:0] storm_batches_r;
-  logic                  plan_done_r;
+  logic               plan_loaded_r;
+  logic               epoch_r;
+  logic   [      7:0] w_r;
+  dm_t                dmwin_r;
+  logic   [     15:0] span_max_r;
+  logic   [     15:0] storm_hits_r;
+  logic   [RUN_W-1:0] storm_batches_r;
+  logic               plan_done_r;
 
   // ==========================================================================
   // SEQUENCER
   // ==========================================================================
-  seq_e                  seq_r;
-  logic                  table_ready;
-  logic                  table_settled;
-  logic                  table_idle;
-  logic                  table_hit;
-  logic                  table_end;
-  logic                  is_batch;
-  logic                  switch_plan;
-  logic                  release_en;
-  logic                  release_due;
-  time_t                 horizon_r;
-  time_t                 batch_t_r;
-  count_t                batch_count_r;
-  logic                  batch_epoch_r;
+  seq_e               seq_r;
+  logic               table_ready;
+  logic               table_settled;
+  logic               table_idle;
+  logic               table_hit;
+  logic               table_end;
+  logic               is_batch;
+  logic               switch_plan;
+  logic               release_en;
+  logic               release_due;
+  time_t              horizon_r;
+  time_t              batch_t_r;
+  count_t             batch_count_r;
+  logic               batch_epoch_r;
 
   // Beam being swept
-  beam_t                 beam_now;
-  beam_t                 swap_bank;
-  logic                  beam_change;
-  logic                  swap;
+  beam_t              beam_now;
+  beam_t              swap_bank;
+  logic               beam_change;
+  logic               swap;
 
   // Storm state of the beam being swept
-  logic   [  HITS_W-1:0] hits_r;
-  logic   [  HITS_W-1:0] hits_inc;
-  logic   [   RUN_W-1:0] run_now;
-  logic   [   RUN_W-1:0] quiet_now;
-  logic   [LENGTH_W-1:0] length_now;
-  logic                  storm_now;
-  time_t                 storm_t_now;
-  count_t                storm_count_now;
-  logic                  storm_epoch_now;
-  logic                  hit_dropped;
-  logic                  storm_begins;
+  logic               storm_now;
+  time_t              storm_t_now;
+  logic               hit_dropped;
+  logic               storm_begins;
 
   assign is_batch = (event_head.kind != EV_HIT);
   assign switch_plan = is_batch && (!plan_loaded_r || (event_head.epoch != epoch_r));
-  assign hits_inc = (&hits_r) ? hits_r : hits_r + 1'b1;
 
   // A batch start of another beam waits until the table has settled, so every
   // result of the last beam has left the table before the contexts swap.
-  assign beam_change = (BEAMS > 1) && (event_head.kind == EV_START) &&
-      (event_head.beam != beam_now);
+  assign beam_change = (BEAMS > 1) && (event_head.kind == EV_START) && (event_head.ctx != beam_now);
 
   // A hit is only popped when the table can take it, so storm drops wait too
   assign event_pop = (seq_r == SQ_IDLE) && event_valid &&
@@ -186,9 +182,6 @@ module igz_clus
        ((event_head.kind != EV_START) && table_ready));
   assign swap = event_pop && beam_change;
 
-  assign storm_begins = event_pop && (event_head.kind == EV_HIT) && !storm_now &&
-      (hits_inc > HITS_W'(storm_hits_r)) && ({1'b0, run_now} + 1'b1 >= {1'b0, storm_batches_r});
-  assign hit_dropped = event_pop && (event_head.kind == EV_HIT) && (storm_now || storm_begins);
   assign table_hit = event_pop && (event_head.kind == EV_HIT) && !hit_dropped;
   assign table_end = event_pop && (event_head.kind == EV_END);
 
@@ -202,7 +195,7 @@ module igz_clus
     always_comb begin
       swap_bank = bank_of_r[0];
       for (int b = 1; b < BEAMS; b++) begin
-        if (event_head.beam == beam_t'(b)) begin
+        if (event_head.ctx == beam_t'(b)) begin
           swap_bank = bank_of_r[b];
         end
       end
@@ -216,7 +209,7 @@ module igz_clus
           bank_of_r[b] <= beam_t'(b - 1);
         end
       end else if (swap) begin
-        beam_r <= event_head.beam;
+        beam_r <= event_head.ctx;
         for (int b = 0; b < BEAMS; b++) begin
           if (beam_r == beam_t'(b)) begin
             bank_of_r[b] <= swap_bank;
@@ -226,20 +219,6 @@ module igz_clus
     end
 
     assign beam_now = beam_r;
-
-`ifndef SYNTHESIS
-    // Parked beams hold distinct banks
-    for (genvar b = 0; b < BEAMS; b++) begin : g_map_check
-      for (genvar c = b + 1; c < BEAMS; c++) begin : g_pair
-        a_banks_apart :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            ((beam_r != beam_t'(b)) && (beam_r != beam_t'(c))) |-> (bank_of_r[b] != bank_of_r[c]));
-      end
-      a_bank_range :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (beam_r != beam_t'(b)) |-> (32'(bank_of_r[b]) < BEAMS - 1));
-    end
-`endif
   end else begin : g_single
     assign beam_now  = '0;
     assign swap_bank = '0;
@@ -315,116 +294,96 @@ module igz_clus
   end
 
   // ==========================================================================
+  // TIERS
+  // ==========================================================================
+  tier_t                        ev_tier;
+  tier_t                        batch_tier_r;
+  time_t                        hit_time;  // decimated time of the hit at the head
+  pos_t                         hit_pos;
+  time_t [TIERS-1:0]            end_time;  // searched time of each tier, this event included
+  logic  [TIERS-1:0]            bounded;
+  logic  [TIERS-1:0][POS_W+1:0] reach;
+  time_t                        tier_horizon;  // earliest searched time + 1 of the planned tiers
+  time_t                        batch_time;
+
+  assign ev_tier = (TIERS > 1) ? tier_t'(event_head.ctx) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (event_pop && (event_head.kind == EV_START)) begin
+      batch_tier_r <= ev_tier;
+    end
+  end
+
+  if (TIERS > 1) begin : g_tiers
+    igz_clus_horizon #(
+        .TIERS(TIERS)
+    ) u_horizon (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_switch    (event_pop && switch_plan),
+        .i_plan      (i_plan),
+        .i_end       (table_end),
+        .i_tier      (ev_tier),
+        .i_t         (event_head.t),
+        .i_dm        (event_head.dm),
+        .i_batch_t   (batch_t_r),
+        .i_batch_tier(batch_tier_r),
+        .o_batch_time(batch_time),
+        .o_hit_time  (hit_time),
+        .o_hit_pos   (hit_pos),
+        .o_end_time  (end_time),
+        .o_bounded   (bounded),
+        .o_reach     (reach),
+        .o_horizon   (tier_horizon)
+    );
+  end else begin : g_one_tier
+    assign hit_time = event_head.t;
+    assign hit_pos = event_head.dm;
+    assign end_time[0] = event_head.t + time_t'(LANES - 1);
+    assign bounded = 1'b1;
+    assign reach = '0;
+    assign tier_horizon = batch_t_r + time_t'(LANES);
+    assign batch_time = batch_t_r;
+  end
+
+  if ((TIERS != 1) && ((TIERS != TIERS_LIMIT) || (BEAMS != 1))) begin : g_bad_tiers
+    $error("igz_clus: TIERS must be 1, or 4 with one beam");
+  end
+
+  // ==========================================================================
   // STORM DETECTOR
   // ==========================================================================
-  logic   [   RUN_W-1:0] run_r             [BEAMS];
-  logic   [   RUN_W-1:0] quiet_r           [BEAMS];
-  logic   [LENGTH_W-1:0] length_r          [BEAMS];
-  logic   [   BEAMS-1:0] storm_r;
-  time_t                 storm_t_r         [BEAMS];
-  count_t                storm_count_r     [BEAMS];
-  logic   [   BEAMS-1:0] storm_epoch_r;
+  logic [BEAMS-1:0] storm_r;
+  logic             storm_end_now;
+  logic             storm_push;
+  rec_t             storm_rec;
 
-  logic                  storm_end_now;
-  logic                  storm_quiet_batch;
-  logic   [   RUN_W-1:0] quiet_inc;
-  logic   [   RUN_W-1:0] quiet_nxt;
-  logic   [LENGTH_W-1:0] length_inc;
-  logic                  storm_push;
-  rec_t                  storm_rec;
+  igz_clus_storm #(
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
+  ) u_storm (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_storm_hits   (storm_hits_r),
+      .i_storm_batches(storm_batches_r),
+      .i_beam         (beam_now),
+      .i_start        (event_pop && (event_head.kind == EV_START)),
+      .i_hit          (event_pop && (event_head.kind == EV_HIT)),
+      .i_step         (seq_r == SQ_END_STORM),
+      .i_batch_time   (batch_time),
+      .i_batch_count  (batch_count_r),
+      .i_batch_epoch  (batch_epoch_r),
+      .i_batch_tier   (batch_tier_r),
+      .o_storm        (storm_now),
+      .o_storm_t      (storm_t_now),
+      .o_begins       (storm_begins),
+      .o_dropped      (hit_dropped),
+      .o_end          (storm_end_now),
+      .o_rec          (storm_rec),
+      .o_storm_beams  (storm_r)
+  );
 
-  always_comb begin
-    run_now = run_r[0];
-    quiet_now = quiet_r[0];
-    length_now = length_r[0];
-    storm_now = storm_r[0];
-    storm_t_now = storm_t_r[0];
-    storm_count_now = storm_count_r[0];
-    storm_epoch_now = storm_epoch_r[0];
-    for (int b = 1; b < BEAMS; b++) begin
-      if (beam_now == beam_t'(b)) begin
-        run_now = run_r[b];
-        quiet_now = quiet_r[b];
-        length_now = length_r[b];
-        storm_now = storm_r[b];
-        storm_t_now = storm_t_r[b];
-        storm_count_now = storm_count_r[b];
-        storm_epoch_now = storm_epoch_r[b];
-      end
-    end
-  end
-
-  assign storm_quiet_batch = (hits_r <= HITS_W'(storm_hits_r));
-  assign quiet_inc = (&quiet_now) ? quiet_now : quiet_now + 1'b1;
-  assign quiet_nxt = storm_quiet_batch ? quiet_inc : '0;
-  assign length_inc = (&length_now) ? length_now : length_now + 1'b1;
-  assign storm_end_now = (seq_r == SQ_END_STORM) && storm_now && (quiet_nxt >= storm_batches_r);
   assign storm_push = storm_end_now;
-
-  always_comb begin
-    storm_rec = '0;
-    storm_rec.count = storm_count_now;
-    storm_rec.size = length_inc;
-    storm_rec.flags.storm = 1'b1;
-    storm_rec.flags.epoch = storm_epoch_now;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hits_r <= '0;
-    end else if (event_pop && (event_head.kind == EV_START)) begin
-      hits_r <= '0;
-    end else if (event_pop && (event_head.kind == EV_HIT)) begin
-      hits_r <= hits_inc;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int b = 0; b < BEAMS; b++) begin
-        run_r[b] <= '0;
-        quiet_r[b] <= '0;
-        length_r[b] <= '0;
-      end
-      storm_r <= '0;
-    end else begin
-      for (int b = 0; b < BEAMS; b++) begin
-        if (beam_now == beam_t'(b)) begin
-          if (storm_begins) begin
-            storm_r[b] <= 1'b1;
-            quiet_r[b] <= '0;
-            length_r[b] <= '0;
-            run_r[b] <= '0;
-          end
-
-          if (seq_r == SQ_END_STORM) begin
-            if (storm_r[b]) begin
-              length_r[b] <= length_inc;
-              quiet_r[b]  <= quiet_nxt;
-              if (storm_end_now) begin
-                storm_r[b] <= 1'b0;
-                run_r[b]   <= '0;
-              end
-            end else if (!storm_quiet_batch) begin
-              run_r[b] <= (&run_r[b]) ? run_r[b] : run_r[b] + 1'b1;
-            end else begin
-              run_r[b] <= '0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BEAMS; b++) begin
-      if (storm_begins && (beam_now == beam_t'(b))) begin
-        storm_t_r[b] <= batch_t_r;
-        storm_count_r[b] <= batch_count_r;
-        storm_epoch_r[b] <= batch_epoch_r;
-      end
-    end
-  end
 
   // ==========================================================================
   // CLUSTER TABLE
@@ -433,6 +392,7 @@ module igz_clus
   logic              close_valid;
   rec_t              close_rec;
   time_t             close_time;
+  pos_t              close_pos;
   logic              cluster_open;
   logic  [      4:0] fire_num;
   logic  [BEAMS-1:0] table_unfired;
@@ -441,37 +401,43 @@ module igz_clus
 
   always_comb begin
     table_hit_data = '{
-        t: event_head.t,
+        t: hit_time,
         count: event_head.count,
         dm: event_head.dm,
         width: event_head.width,
         snr: event_head.snr,
         fill: event_head.fill,
         epoch: event_head.epoch,
-        beam: '0
+        beam: '0,
+        tier: ev_tier
     };
   end
 
   igz_clus_table #(
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_table (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_w          (w_r),
       .i_dmwin      (dmwin_r),
       .i_span_max   (span_max_r),
+      .i_bounded    (bounded),
+      .i_reach      (reach),
       .o_ready      (table_ready),
       .i_hit_valid  (table_hit),
       .i_hit        (table_hit_data),
+      .i_hit_pos    (hit_pos),
       .i_end_valid  (table_end),
-      .i_end_time   (event_head.t + time_t'(LANES - 1)),
+      .i_end_time   (end_time),
       .o_idle       (table_idle),
       .i_swap_valid (swap),
-      .i_swap_beam  (event_head.beam),
+      .i_swap_beam  (event_head.ctx),
       .i_swap_bank  (swap_bank),
       .o_close_valid(close_valid),
       .o_close_rec  (close_rec),
       .o_close_time (close_time),
+      .o_close_pos  (close_pos),
       .o_open       (cluster_open),
       .o_fire_num   (fire_num),
       .o_unfired    (table_unfired),
@@ -486,6 +452,7 @@ module igz_clus
   logic  push_valid;
   rec_t  push_rec;
   time_t push_time;
+  pos_t  push_pos;
   logic  queue_drop;
   logic  pop_valid;
   rec_t  pop_rec;
@@ -493,12 +460,15 @@ module igz_clus
   assign push_valid = close_valid || storm_push;
   assign push_rec   = storm_push ? storm_rec : close_rec;
   assign push_time  = storm_push ? storm_t_now : close_time;
+  assign push_pos   = storm_push ? STORM_POS : close_pos;
 
-  // Horizon: next batch start, capped by the earliest open cluster and a running storm
+  // The horizon starts at the next batch start at one tier, or at the earliest
+  // searched time plus one over the planned tiers, and is then capped by the
+  // earliest open cluster and a running storm.
   always_ff @(posedge i_clk) begin
     time_t horizon;
     if (seq_r == SQ_HORIZON) begin
-      horizon = batch_t_r + time_t'(LANES);
+      horizon = tier_horizon;
       if (min_valid && time_before(min_first, horizon)) begin
         horizon = min_first;
       end
@@ -512,13 +482,15 @@ module igz_clus
   assign release_en = (seq_r == SQ_RELEASE);
 
   igz_clus_release #(
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_release (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(push_valid),
       .i_push_rec  (push_rec),
       .i_push_time (push_time),
+      .i_push_pos  (push_pos),
       .o_drop      (queue_drop),
       .i_release_en(release_en),
       .i_horizon   (horizon_r),
@@ -526,7 +498,7 @@ module igz_clus
       .o_pop_rec   (pop_rec),
       .o_due       (release_due),
       .i_swap_valid(swap),
-      .i_swap_beam (event_head.beam),
+      .i_swap_beam (event_head.ctx),
       .i_swap_bank (swap_bank)
   );
 
@@ -551,7 +523,7 @@ module igz_clus
       end
     end
     fifo_in = pop_rec;
-    fifo_in.beam = beam_now;
+    fifo_in.beam = (BEAMS > 1) ? beam_now : (TIERS > 1) ? pop_rec.beam : '0;
     fifo_in.flags.overflow = overflow_now;
   end
 
@@ -574,7 +546,8 @@ module igz_clus
   end
 
   igz_clus_cand #(
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_cand (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -663,18 +636,19 @@ module igz_clus
   // ==========================================================================
 `ifndef SYNTHESIS
   // Input-side tracking of the batch, for the hit contract
-  time_t              in_batch_t_r;
+  time_t                in_batch_t_r;
   /* verilator lint_off UNUSEDSIGNAL */  // checked at BEAMS > 1
-  beam_t              in_batch_beam_r;
+  beam_t                in_batch_beam_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               in_batch_seen_r;
-  logic               in_batch_open_r;
-  time_t              in_start_t_r    [BEAMS];
-  logic  [ BEAMS-1:0] in_start_seen_r;
-  time_t              in_start_t;
-  logic               in_start_seen;
-  logic               out_beat_r;
-  logic  [TRIG_W-1:0] trig_count_now;
+  logic                 in_batch_seen_r;
+  logic                 in_batch_open_r;
+  time_t                in_start_t_r    [CONTEXTS];
+  logic  [CONTEXTS-1:0] in_start_seen_r;
+  beam_t                in_batch_ctx;
+  time_t                in_start_t;
+  logic                 in_start_seen;
+  logic                 out_beat_r;
+  logic  [  TRIG_W-1:0] trig_count_now;
 
   always_comb begin
     trig_count_now = trig_count_r[0];
@@ -683,12 +657,13 @@ module igz_clus
         trig_count_now = trig_count_r[b];
       end
     end
+    in_batch_ctx = (BEAMS > 1) ? i_batch.tags.beam : (TIERS > 1) ? i_batch.tags.tier : '0;
     in_start_t = in_start_t_r[0];
     in_start_seen = in_start_seen_r[0];
-    for (int b = 1; b < BEAMS; b++) begin
-      if (i_batch.tags.beam == beam_t'(b)) begin
-        in_start_t = in_start_t_r[b];
-        in_start_seen = in_start_seen_r[b];
+    for (int c = 1; c < CONTEXTS; c++) begin
+      if (in_batch_ctx == beam_t'(c)) begin
+        in_start_t = in_start_t_r[c];
+        in_start_seen = in_start_seen_r[c];
       end
     end
   end
@@ -705,10 +680,10 @@ module igz_clus
         in_batch_beam_r <= i_batch.tags.beam;
         in_batch_seen_r <= 1'b1;
         in_batch_open_r <= !i_batch.last;
-        for (int b = 0; b < BEAMS; b++) begin
-          if ((BEAMS == 1) || (i_batch.tags.beam == beam_t'(b))) begin
-            in_start_t_r[b] <= i_batch.tags.t;
-            in_start_seen_r[b] <= 1'b1;
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if ((CONTEXTS == 1) || (in_batch_ctx == beam_t'(c))) begin
+            in_start_t_r[c] <= i_batch.tags.t;
+            in_start_seen_r[c] <= 1'b1;
           end
         end
       end
@@ -729,12 +704,12 @@ module igz_clus
   ) && !time_before(
       in_batch_t_r + time_t'(LANES - 1), i_hit.t
   )));
-  // Batches of one beam never go back in time
+  // Batches of one beam or tier never go back in time
   a_batch_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_batch_valid && !i_batch.last && (BEAMS > 1 ? in_start_seen : in_batch_seen_r)) |->
+      (i_batch_valid && !i_batch.last && (CONTEXTS > 1 ? in_start_seen : in_batch_seen_r)) |->
       !time_before(
-      i_batch.tags.t, (BEAMS > 1) ? in_start_t : in_batch_t_r
+      i_batch.tags.t, (CONTEXTS > 1) ? in_start_t : in_batch_t_r
   ));
   a_trig_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -756,6 +731,19 @@ module igz_clus
 
   // Sweeps of different beams meet only at batch boundaries
   if (BEAMS > 1) begin : g_beam_check
+    // Parked beams hold distinct banks
+    for (genvar b = 0; b < BEAMS; b++) begin : g_map_check
+      for (genvar c = b + 1; c < BEAMS; c++) begin : g_pair
+        a_banks_apart :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            ((beam_now != beam_t'(b)) && (beam_now != beam_t'(c))) |->
+            (g_beam.bank_of_r[b] != g_beam.bank_of_r[c]));
+      end
+      a_bank_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (beam_now != beam_t'(b)) |-> (32'(g_beam.bank_of_r[b]) < BEAMS - 1));
+    end
+
     a_hit_beam :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_hit_valid |-> (i_hit.beam == in_batch_beam_r));
@@ -768,11 +756,51 @@ module igz_clus
         (i_batch.tags.beam == in_batch_beam_r));
     a_swept_beam :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (event_pop && (event_head.kind != EV_START)) |-> (event_head.beam == beam_now));
+        (event_pop && (event_head.kind != EV_START)) |-> (event_head.ctx == beam_now));
     a_beam_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_hit_valid || i_batch_valid) |->
         (32'(i_hit_valid ? i_hit.beam : i_batch.tags.beam) < BEAMS));
+  end
+
+  // Sweeps of different tiers meet only at batch boundaries
+  if (TIERS > 1) begin : g_tier_check
+    tier_t in_batch_tier_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_batch_valid) begin
+        in_batch_tier_r <= i_batch.tags.tier;
+      end
+    end
+
+    a_hit_tier :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hit_valid |-> (i_hit.tier == in_batch_tier_r));
+    a_start_between :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_batch_valid && !i_batch.last) |-> !in_batch_open_r);
+
+    // The tier horizon shows a batch end or a switch four cycles later, and
+    // is taken no sooner than two cycles after that
+    localparam int unsigned HORIZON_DELAY = 4;
+    localparam int unsigned HORIZON_MARGIN = 2;
+    logic [3:0] horizon_age_r;  // cycles since the horizon's inputs last moved
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        horizon_age_r <= '1;
+      end else if (table_end || (event_pop && switch_plan)) begin
+        horizon_age_r <= 4'd1;
+      end else if (horizon_age_r != '1) begin
+        horizon_age_r <= horizon_age_r + 1'b1;
+      end
+    end
+
+    a_horizon_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (seq_r == SQ_HORIZON) |-> (32'(horizon_age_r) >= HORIZON_DELAY + HORIZON_MARGIN))
+    else
+      $error("igz_clus: tier horizon taken %0d cycles after a batch end", $sampled(horizon_age_r));
   end
 
   // Each beam's trigger keeps the pulse rules on its own

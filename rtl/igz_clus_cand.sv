@@ -2,7 +2,8 @@
 module igz_clus_cand
   import igz_pkg::*;
 #(
-    parameter int unsigned BEAMS = 1
+    parameter int unsigned BEAMS = 1,
+    parameter int unsigned TIERS = 1
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -26,7 +27,8 @@ module igz_clus_cand
   localparam int unsigned FIFO_DEPTH = CAND_FIFO_DEPTH;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned BODY_W = $bits(rec_t) - BEAM_W;  // the beam is not stored
+  localparam int unsigned BODY_W = $bits(rec_t) - BEAM_W - 2 * REC_TOP_W;  // beam not stored
+  localparam int unsigned STORE_W = (TIERS > 1) ? $bits(rec_t) : BODY_W;  // tier and top bits
 
   logic            beat_r;
   logic            head_valid;
@@ -41,17 +43,17 @@ module igz_clus_cand
   // STORAGE
   // ==========================================================================
   if (BEAMS == 1) begin : g_single
-    logic [BODY_W-1:0] head_body;
+    logic [STORE_W-1:0] head_body;
 
     igz_fifo #(
-        .WIDTH(BODY_W),
+        .WIDTH(STORE_W),
         .DEPTH(FIFO_DEPTH)
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(i_push_valid),
         .o_ready(o_push_ready),
-        .i_data (i_push_rec[BODY_W-1:0]),
+        .i_data (i_push_rec[STORE_W-1:0]),
         .o_valid(head_valid),
         .i_ready(head_done),
         .o_data (head_body),
@@ -60,7 +62,7 @@ module igz_clus_cand
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign head = rec_t'({BEAM_W'(0), head_body});
+    assign head = rec_t'($bits(rec_t)'(head_body));
   end else begin : g_beams
     // Four FIFOs in one RAM, beam above the pointer in the address. A read
     // pops the record into the RAM's output register, which holds it as the
@@ -171,7 +173,7 @@ module igz_clus_cand
 
     assign head_valid = head_valid_r;
 
-    assign head = rec_t'({head_beam_r, head_body});
+    assign head = rec_t'({(2 * REC_TOP_W)'(0), head_beam_r, head_body});
 
     // ASSERTIONS
 `ifndef SYNTHESIS

@@ -2,36 +2,42 @@
 module igz_clus_table
   import igz_pkg::*;
 #(
-    parameter int unsigned BEAMS = 1
+    parameter  int unsigned BEAMS = 1,
+    parameter  int unsigned TIERS = 1,
+    localparam int unsigned POS_W = (TIERS > 1) ? TRIAL_POS_W : DM_W
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // LIMITS
-    input  logic  [      7:0] i_w,
-    input  logic  [ DM_W-1:0] i_dmwin,
-    input  logic  [     15:0] i_span_max,
+    input logic [7:0] i_w,
+    input logic [DM_W-1:0] i_dmwin,
+    input logic [15:0] i_span_max,
+    input logic [TIERS-1:0] i_bounded,  // tier is planned
+    input logic [TIERS-1:0][POS_W+1:0] i_reach,  // signed, lowest r_hi that waits on the tier above
     // COMMANDS
-    output logic              o_ready,
-    input  logic              i_hit_valid,
-    input  hit_t              i_hit,
-    input  logic              i_end_valid,
-    input  time_t             i_end_time,     // last sample time of the batch
-    output logic              o_idle,
+    output logic o_ready,
+    input logic i_hit_valid,
+    input hit_t i_hit,  // time in decimated samples
+    input logic [POS_W-1:0] i_hit_pos,  // DM, or position offset by 2^20
+    input logic i_end_valid,
+    input time_t [TIERS-1:0] i_end_time,  // searched time of each tier
+    output logic o_idle,
     // BEAM CONTEXT
-    input  logic              i_swap_valid,
-    input  beam_t             i_swap_beam,
-    input  beam_t             i_swap_bank,    // bank that parks the incoming beam
+    input logic i_swap_valid,
+    input beam_t i_swap_beam,
+    input beam_t i_swap_bank,  // bank that parks the incoming beam
     // CLOSED RECORDS
-    output logic              o_close_valid,
-    output rec_t              o_close_rec,
-    output time_t             o_close_time,
+    output logic o_close_valid,
+    output rec_t o_close_rec,
+    output time_t o_close_time,
+    output logic [POS_W-1:0] o_close_pos,
     // STATUS
-    output logic              o_open,
-    output logic  [      4:0] o_fire_num,
-    output logic  [BEAMS-1:0] o_unfired,
-    output logic              o_min_valid,
-    output time_t             o_min_first,
-    output logic              o_settled
+    output logic o_open,
+    output logic [4:0] o_fire_num,
+    output logic [BEAMS-1:0] o_unfired,
+    output logic o_min_valid,
+    output time_t o_min_first,
+    output logic o_settled
 );
 
   // ==========================================================================
@@ -41,139 +47,101 @@ module igz_clus_table
   localparam int unsigned IDX_W = $clog2(ENTRIES);
   localparam int unsigned SUM_W = 20;  // sum of 16 saturated sizes
   localparam int unsigned SIZE_W = 16;
-  localparam int unsigned PARTS = 4;  // tree outputs after the first two levels
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [ENTRIES-1:0] vec_t;
   typedef logic [ENTRIES-1:0][ENTRIES-1:0] age_t;  // [i][j]: entry i opened before entry j
   typedef logic [SIZE_W-1:0] size_t;
-
-  // Partial result of the merge reduction
-  typedef struct packed {
-    logic             valid;
-    time_t            first;
-    time_t            last;
-    dm_t              dm_lo;
-    dm_t              dm_hi;
-    logic [SUM_W-1:0] size;
-    snr_t             best_snr;
-    time_t            best_t;
-    dm_t              best_dm;
-    logic             best_is_hit;
-    idx_t             best_idx;
-  } part_t;
-
-  // Partial result of the earliest-first search
-  typedef struct packed {
-    logic  valid;
-    time_t first;
-    idx_t  idx;
-  } min_t;
+  typedef logic [POS_W-1:0] pos_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_HIT_CMP,
     ST_HIT_RED,
     ST_HIT_WR,
+    ST_END_TIER,
     ST_END_CMP,
     ST_END_CLOSE
   } state_e;
 
   // ==========================================================================
-  // FUNCTIONS
-  // ==========================================================================
-  // Member a is better than member b
-  function automatic logic better(snr_t snr_a, time_t t_a, dm_t dm_a, snr_t snr_b, time_t t_b,
-                                  dm_t dm_b);
-    if (snr_a != snr_b) begin
-      better = snr_a > snr_b;
-    end else if (t_a != t_b) begin
-      better = time_before(t_a, t_b);
-    end else begin
-      better = dm_a < dm_b;
-    end
-  endfunction
-
-  function automatic part_t combine(part_t a, part_t b);
-    part_t result;
-    if (!a.valid) begin
-      result = b;
-    end else if (!b.valid) begin
-      result = a;
-    end else begin
-      result.valid = 1'b1;
-      result.first = time_before(b.first, a.first) ? b.first : a.first;
-      result.last  = time_before(a.last, b.last) ? b.last : a.last;
-      result.dm_lo = (b.dm_lo < a.dm_lo) ? b.dm_lo : a.dm_lo;
-      result.dm_hi = (b.dm_hi > a.dm_hi) ? b.dm_hi : a.dm_hi;
-      result.size  = a.size + b.size;
-      if (better(b.best_snr, b.best_t, b.best_dm, a.best_snr, a.best_t, a.best_dm)) begin
-        result.best_snr = b.best_snr;
-        result.best_t = b.best_t;
-        result.best_dm = b.best_dm;
-        result.best_is_hit = b.best_is_hit;
-        result.best_idx = b.best_idx;
-      end else begin
-        result.best_snr = a.best_snr;
-        result.best_t = a.best_t;
-        result.best_dm = a.best_dm;
-        result.best_is_hit = a.best_is_hit;
-        result.best_idx = a.best_idx;
-      end
-    end
-    combine = result;
-  endfunction
-
-  // ==========================================================================
   // STATE
   // ==========================================================================
-  state_e             state_r;
-  vec_t               valid_r;
-  vec_t               fired_r;
-  age_t               older_r;
-  time_t              first_r                        [ENTRIES];
-  time_t              last_r                         [ENTRIES];
-  dm_t                dm_lo_r                        [ENTRIES];
-  dm_t                dm_hi_r                        [ENTRIES];
-  size_t              size_r                         [ENTRIES];
-  hit_t               best_r                         [ENTRIES];
+  state_e               state_r;
+  logic                 accept;
+  vec_t                 valid_r;
+  vec_t                 fired_r;
+  age_t                 older_r;
+  time_t                first_r                        [ENTRIES];
+  time_t                last_r                         [ENTRIES];
+  pos_t                 dm_lo_r                        [ENTRIES];
+  pos_t                 dm_hi_r                        [ENTRIES];
+  size_t                size_r                         [ENTRIES];
+  hit_t                 best_r                         [ENTRIES];
 
-  hit_t               hit_r;
-  time_t              hit_late_r;  // t + W
-  time_t              hit_early_r;  // t - W
-  logic   [   DM_W:0] dm_high_r;  // d + DMWIN
-  logic   [ DM_W+1:0] dm_low_r;  // d - DMWIN, signed
-  time_t              end_due_r;  // end - W
+  // Tier fields, written at TIERS > 1 only
+  tier_t                tier_hi_r                      [ENTRIES];  // highest member tier
+  pos_t                 best_pos_r                     [ENTRIES];
+  pos_t                 best_pos                       [ENTRIES];
 
-  // Stage A results
-  vec_t               friend_r;
-  vec_t               first_hit_r;
-  vec_t               last_hit_r;
-  vec_t               best_hit_r;
+  hit_t                 hit_r;
+  tier_t                hit_tier;
+  pos_t                 hit_pos_r;
+  pos_t                 hit_pos;
+  time_t                hit_late_r;  // t + W
+  time_t                hit_early_r;  // t - W
+  logic   [    POS_W:0] dm_high_r;  // d + DMWIN
+  logic   [  POS_W+1:0] dm_low_r;  // d - DMWIN, signed
 
-  // Stage B results
-  part_t              part_r                         [  PARTS];
-  vec_t               merge_r;
-  vec_t               survivor_r;
-  logic               merge_fired_r;
+  // Stage A and B results
+  vec_t                 friend_r;
+  vec_t                 merge_r;
+  vec_t                 survivor_r;
+  logic                 merge_fired_r;
 
   // Batch end
-  vec_t               close_due_r;
-  vec_t               trunc_r;
+  vec_t                 close_due_r;
+  vec_t                 trunc_r;
 
   // Outputs
-  logic               close_valid_r;
-  rec_t               close_rec_r;
-  time_t              close_time_r;
-  logic               open_r;
-  vec_t               fire_vec_r;
-  logic               victim_fire_r;
-  logic   [BEAMS-1:0] unfired_r;
+  logic                 close_valid_r;
+  rec_t                 close_rec_r;
+  time_t                close_time_r;
+  pos_t                 close_pos_r;
+  logic                 open_r;
+  vec_t                 fire_vec_r;
+  logic                 victim_fire_r;
+  logic   [  BEAMS-1:0] unfired_r;
 
   // Earliest-first search
-  min_t               min_part_r                     [  PARTS];
-  min_t               min_r;
-  logic   [      1:0] settle_r;
+  logic                 min_valid;
+  time_t                min_first;
+  idx_t                 min_idx;
+  logic   [        1:0] settle_r;
+
+  // Packed copies of the entries for the sub-units
+  time_t  [ENTRIES-1:0] first_all;
+  time_t  [ENTRIES-1:0] last_all;
+  pos_t   [ENTRIES-1:0] dm_lo_all;
+  pos_t   [ENTRIES-1:0] dm_hi_all;
+  size_t  [ENTRIES-1:0] size_all;
+  hit_t   [ENTRIES-1:0] best_all;
+  pos_t   [ENTRIES-1:0] best_pos_all;
+  tier_t  [ENTRIES-1:0] tier_hi_all;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      best_pos[i] = (TIERS > 1) ? best_pos_r[i] : pos_t'(best_r[i].dm);
+      first_all[i] = first_r[i];
+      last_all[i] = last_r[i];
+      dm_lo_all[i] = dm_lo_r[i];
+      dm_hi_all[i] = dm_hi_r[i];
+      size_all[i] = size_r[i];
+      best_all[i] = best_r[i];
+      best_pos_all[i] = best_pos[i];
+      tier_hi_all[i] = (TIERS > 1) ? tier_hi_r[i] : '0;
+    end
+  end
 
   // ==========================================================================
   // AGE HELPERS
@@ -207,76 +175,39 @@ module igz_clus_table
   // STAGE A: FRIEND COMPARE
   // ==========================================================================
   vec_t friend_nxt;
-  vec_t first_hit_nxt;
-  vec_t last_hit_nxt;
-  vec_t best_hit_nxt;
 
   // The window is folded into the hit when it is accepted, so each entry needs
   // only two-input compares here.
   always_comb begin
     logic dm_low_ok;
     for (int i = 0; i < ENTRIES; i++) begin
-      dm_low_ok = dm_low_r[DM_W+1] || (dm_low_r[DM_W:0] <= {1'b0, dm_hi_r[i]});
+      dm_low_ok = dm_low_r[POS_W+1] || (dm_low_r[POS_W:0] <= {1'b0, dm_hi_r[i]});
       friend_nxt[i] = valid_r[i] && !time_before(hit_late_r, first_r[i]) &&
           !time_before(last_r[i], hit_early_r) && (dm_high_r >= {1'b0, dm_lo_r[i]}) && dm_low_ok;
-      first_hit_nxt[i] = time_before(hit_r.t, first_r[i]);
-      last_hit_nxt[i] = time_before(last_r[i], hit_r.t);
-      best_hit_nxt[i] =
-          better(hit_r.snr, hit_r.t, hit_r.dm, best_r[i].snr, best_r[i].t, best_r[i].dm);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_HIT_CMP) begin
       friend_r <= friend_nxt;
-      first_hit_r <= first_hit_nxt;
-      last_hit_r <= last_hit_nxt;
-      best_hit_r <= best_hit_nxt;
     end
   end
 
   // ==========================================================================
-  // STAGE B: MERGE SET AND FIRST TREE LEVELS
+  // STAGE B: MERGE SET
   // ==========================================================================
-  vec_t  fired_friend;
-  vec_t  target;
-  vec_t  merge;
-  vec_t  survivor;
-  part_t leaf         [  ENTRIES];
-  part_t level1       [ENTRIES/2];
-  part_t level2       [    PARTS];
+  vec_t fired_friend;
+  vec_t target;
+  vec_t merge;
+  vec_t survivor;
 
   assign fired_friend = friend_r & fired_r;
   assign target = oldest(fired_friend, older_r);
   assign merge = (friend_r & ~fired_r) | target;
   assign survivor = oldest(merge, older_r);
 
-  // Each leaf already holds the hit folded into its entry
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      leaf[i].valid = merge[i];
-      leaf[i].first = first_hit_r[i] ? hit_r.t : first_r[i];
-      leaf[i].last = last_hit_r[i] ? hit_r.t : last_r[i];
-      leaf[i].dm_lo = (hit_r.dm < dm_lo_r[i]) ? hit_r.dm : dm_lo_r[i];
-      leaf[i].dm_hi = (hit_r.dm > dm_hi_r[i]) ? hit_r.dm : dm_hi_r[i];
-      leaf[i].size = SUM_W'(size_r[i]);
-      leaf[i].best_snr = best_hit_r[i] ? hit_r.snr : best_r[i].snr;
-      leaf[i].best_t = best_hit_r[i] ? hit_r.t : best_r[i].t;
-      leaf[i].best_dm = best_hit_r[i] ? hit_r.dm : best_r[i].dm;
-      leaf[i].best_is_hit = best_hit_r[i];
-      leaf[i].best_idx = idx_t'(i);
-    end
-    for (int i = 0; i < ENTRIES / 2; i++) begin
-      level1[i] = combine(leaf[2*i], leaf[2*i+1]);
-    end
-    for (int i = 0; i < PARTS; i++) begin
-      level2[i] = combine(level1[2*i], level1[2*i+1]);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (state_r == ST_HIT_RED) begin
-      part_r <= level2;
       merge_r <= merge;
       survivor_r <= survivor;
       merge_fired_r <= |(merge & fired_r);
@@ -284,13 +215,19 @@ module igz_clus_table
   end
 
   // ==========================================================================
-  // STAGE C: LAST TREE LEVELS AND NEW ENTRY
+  // STAGE C: MERGED CLUSTER AND NEW ENTRY
   // ==========================================================================
-  part_t             level3      [2];
-  /* verilator lint_off UNUSEDSIGNAL */  // the best key only steers the tree
-  part_t             merged;
+  time_t             merged_first;
+  time_t             merged_last;
+  pos_t              merged_dm_lo;
+  pos_t              merged_dm_hi;
+  /* verilator lint_off UNUSEDSIGNAL */  // one tier: not stored
+  tier_t             merged_tier_hi;
+  pos_t              merged_best_pos;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [SUM_W-1:0] merged_size;
+  logic              merged_best_is_hit;
+  idx_t              merged_best_idx;
   hit_t              merged_best;
   logic              new_cluster;
   logic              table_full;
@@ -299,13 +236,36 @@ module igz_clus_table
   vec_t              slot;
   idx_t              victim_idx;
 
-  always_comb begin
-    level3[0] = combine(part_r[0], part_r[1]);
-    level3[1] = combine(part_r[2], part_r[3]);
-    merged = combine(level3[0], level3[1]);
-    merged_size = merged.size + 1'b1;
-    merged_best = merged.best_is_hit ? hit_r : best_r[merged.best_idx];
-  end
+  igz_clus_merge #(
+      .TIERS(TIERS)
+  ) u_merge (
+      .i_clk        (i_clk),
+      .i_compare    (state_r == ST_HIT_CMP),
+      .i_reduce     (state_r == ST_HIT_RED),
+      .i_hit        (hit_r),
+      .i_hit_pos    (hit_pos),
+      .i_hit_tier   (hit_tier),
+      .i_merge      (merge),
+      .i_first      (first_all),
+      .i_last       (last_all),
+      .i_dm_lo      (dm_lo_all),
+      .i_dm_hi      (dm_hi_all),
+      .i_size       (size_all),
+      .i_best       (best_all),
+      .i_tier_hi    (tier_hi_all),
+      .i_best_pos   (best_pos_all),
+      .o_first      (merged_first),
+      .o_last       (merged_last),
+      .o_dm_lo      (merged_dm_lo),
+      .o_dm_hi      (merged_dm_hi),
+      .o_tier_hi    (merged_tier_hi),
+      .o_size       (merged_size),
+      .o_best_pos   (merged_best_pos),
+      .o_best_is_hit(merged_best_is_hit),
+      .o_best_idx   (merged_best_idx)
+  );
+
+  assign merged_best = merged_best_is_hit ? hit_r : best_r[merged_best_idx];
 
   assign new_cluster = (merge_r == '0);
   assign table_full  = &valid_r;
@@ -321,7 +281,7 @@ module igz_clus_table
     end
   end
 
-  assign victim_idx = min_r.idx;
+  assign victim_idx = min_idx;
   always_comb begin
     victim = '0;
     victim[victim_idx] = table_full;
@@ -337,24 +297,27 @@ module igz_clus_table
   vec_t pick;
   idx_t pick_idx;
 
-  always_comb begin
-    time_t            fire_gap;
-    time_t            close_gap;
-    time_t            span;
-    logic  [TIME_W:0] span_samples;
-    logic             span_hit;
-    for (int i = 0; i < ENTRIES; i++) begin
-      // (end - W) - first and (end - W) - last, non-negative when due
-      fire_gap = end_due_r - first_r[i];
-      close_gap = end_due_r - last_r[i];
-      span = last_r[i] - first_r[i];
-      span_samples = {1'b0, span} + 1'b1;
-      span_hit = span_samples >= (TIME_W + 1)'(i_span_max);
-      close_nxt[i] = valid_r[i] && (!close_gap[TIME_W-1] || span_hit);
-      trunc_nxt[i] = valid_r[i] && close_gap[TIME_W-1] && span_hit;
-      fire_nxt[i] = valid_r[i] && !fired_r[i] && (!fire_gap[TIME_W-1] || close_nxt[i]);
-    end
-  end
+  igz_clus_close #(
+      .TIERS(TIERS)
+  ) u_close (
+      .i_clk      (i_clk),
+      .i_load     (accept),
+      .i_w        (i_w),
+      .i_span_max (i_span_max),
+      .i_end_time (i_end_time),
+      .i_bounded  (i_bounded),
+      .i_reach    (i_reach),
+      .i_tier_step(state_r == ST_END_TIER),
+      .i_dm_hi    (dm_hi_all),
+      .i_tier_hi  (tier_hi_all),
+      .i_valid    (valid_r),
+      .i_fired    (fired_r),
+      .i_first    (first_all),
+      .i_last     (last_all),
+      .o_fire     (fire_nxt),
+      .o_close    (close_nxt),
+      .o_trunc    (trunc_nxt)
+  );
 
   assign pick = oldest(close_due_r, older_r);
   assign pick_idx = encode(pick);
@@ -378,8 +341,8 @@ module igz_clus_table
   typedef struct packed {
     logic [ENTRIES-1:0][TIME_W-1:0] first;
     logic [ENTRIES-1:0][TIME_W-1:0] last;
-    logic [ENTRIES-1:0][DM_W-1:0]   dm_lo;
-    logic [ENTRIES-1:0][DM_W-1:0]   dm_hi;
+    logic [ENTRIES-1:0][POS_W-1:0]  dm_lo;
+    logic [ENTRIES-1:0][POS_W-1:0]  dm_hi;
     logic [ENTRIES-1:0][SIZE_W-1:0] size;
     hit_t [ENTRIES-1:0]             best;
   } ctx_data_t;
@@ -393,16 +356,14 @@ module igz_clus_table
 
   assign save_ctl = '{valid: valid_r, fired: fired_r, older: older_r};
 
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      save_data.first[i] = first_r[i];
-      save_data.last[i]  = last_r[i];
-      save_data.dm_lo[i] = dm_lo_r[i];
-      save_data.dm_hi[i] = dm_hi_r[i];
-      save_data.size[i]  = size_r[i];
-      save_data.best[i]  = best_r[i];
-    end
-  end
+  assign save_data = '{
+          first: first_all,
+          last: last_all,
+          dm_lo: dm_lo_all,
+          dm_hi: dm_hi_all,
+          size: size_all,
+          best: best_all
+      };
 
   igz_clus_park #(
       .BEAMS (BEAMS),
@@ -426,7 +387,6 @@ module igz_clus_table
   // CONTROL
   // ==========================================================================
   logic live_r;
-  logic accept;
 
   // Ready is gated by a register, not by the reset pin, so it stays low in
   // reset and in the first cycle after it.
@@ -438,18 +398,29 @@ module igz_clus_table
     end
   end
 
-  assign o_ready = live_r && ((state_r == ST_IDLE) || (state_r == ST_HIT_WR));
-  assign o_idle  = (state_r == ST_IDLE);
-  assign accept  = o_ready && (i_hit_valid || i_end_valid);
+  assign o_ready  = live_r && ((state_r == ST_IDLE) || (state_r == ST_HIT_WR));
+  assign o_idle   = (state_r == ST_IDLE);
+  assign accept   = o_ready && (i_hit_valid || i_end_valid);
+  assign hit_tier = (TIERS > 1) ? hit_r.tier : '0;
+  assign hit_pos  = (TIERS > 1) ? hit_pos_r : pos_t'(hit_r.dm);
 
+  // The hit's windows scale with its tier
   always_ff @(posedge i_clk) begin
+    time_t hit_w;
+    pos_t  hit_dmwin;
     if (accept) begin
+      hit_w = time_t'(i_w);
+      hit_dmwin = pos_t'(i_dmwin);
+      if (TIERS > 1) begin
+        hit_w = hit_w << i_hit.tier;
+        hit_dmwin = hit_dmwin << i_hit.tier;
+      end
       hit_r <= i_hit;
-      hit_late_r <= i_hit.t + time_t'(i_w);
-      hit_early_r <= i_hit.t - time_t'(i_w);
-      dm_high_r <= {1'b0, i_hit.dm} + {1'b0, i_dmwin};
-      dm_low_r <= {2'b00, i_hit.dm} - {2'b00, i_dmwin};
-      end_due_r <= i_end_time - time_t'(i_w);
+      hit_pos_r <= i_hit_pos;
+      hit_late_r <= i_hit.t + hit_w;
+      hit_early_r <= i_hit.t - hit_w;
+      dm_high_r <= {1'b0, i_hit_pos} + {1'b0, hit_dmwin};
+      dm_low_r <= {2'b00, i_hit_pos} - {2'b00, hit_dmwin};
     end
   end
 
@@ -458,9 +429,10 @@ module igz_clus_table
       state_r <= ST_IDLE;
     end else begin
       case (state_r)
-        ST_HIT_CMP: state_r <= ST_HIT_RED;
-        ST_HIT_RED: state_r <= ST_HIT_WR;
-        ST_END_CMP: state_r <= ST_END_CLOSE;
+        ST_HIT_CMP:  state_r <= ST_HIT_RED;
+        ST_HIT_RED:  state_r <= ST_HIT_WR;
+        ST_END_TIER: state_r <= ST_END_CMP;
+        ST_END_CMP:  state_r <= ST_END_CLOSE;
         ST_END_CLOSE: begin
           if ((close_due_r & ~pick) == '0) begin
             state_r <= ST_IDLE;
@@ -470,7 +442,7 @@ module igz_clus_table
           if (accept && i_hit_valid) begin
             state_r <= ST_HIT_CMP;
           end else if (accept && i_end_valid) begin
-            state_r <= ST_END_CMP;
+            state_r <= (TIERS > 1) ? ST_END_TIER : ST_END_CMP;
           end else begin
             state_r <= ST_IDLE;
           end
@@ -535,25 +507,38 @@ module igz_clus_table
     end
   end
 
-  // Entry contents
+  // Entry contents. The tier of the best member is written as zero at one
+  // tier, because synthesis keeps a field that only feeds itself.
   always_ff @(posedge i_clk) begin
     if (write_hit) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (new_cluster && slot[i]) begin
           first_r[i] <= hit_r.t;
-          last_r[i]  <= hit_r.t;
-          dm_lo_r[i] <= hit_r.dm;
-          dm_hi_r[i] <= hit_r.dm;
-          size_r[i]  <= size_t'(1);
-          best_r[i]  <= hit_r;
+          last_r[i] <= hit_r.t;
+          dm_lo_r[i] <= hit_pos;
+          dm_hi_r[i] <= hit_pos;
+          size_r[i] <= size_t'(1);
+          best_r[i] <= hit_r;
+          best_r[i].tier <= hit_tier;
+          if (TIERS > 1) begin
+            tier_hi_r[i]  <= hit_tier;
+            best_pos_r[i] <= hit_pos;
+          end
         end else if (!new_cluster && survivor_r[i]) begin
-          first_r[i] <= merged.first;
-          last_r[i] <= merged.last;
-          dm_lo_r[i] <= merged.dm_lo;
-          dm_hi_r[i] <= merged.dm_hi;
+          first_r[i] <= merged_first;
+          last_r[i] <= merged_last;
+          dm_lo_r[i] <= merged_dm_lo;
+          dm_hi_r[i] <= merged_dm_hi;
           size_r[i] <= (merged_size > SUM_W'({SIZE_W{1'b1}})) ? {SIZE_W{1'b1}} :
               merged_size[SIZE_W-1:0];
           best_r[i] <= merged_best;
+          if (TIERS == 1) begin
+            best_r[i].tier <= '0;
+          end
+          if (TIERS > 1) begin
+            tier_hi_r[i]  <= merged_tier_hi;
+            best_pos_r[i] <= merged_best_pos;
+          end
         end
       end
     end else if (swap) begin
@@ -564,6 +549,9 @@ module igz_clus_table
         dm_hi_r[i] <= load_data.dm_hi[i];
         size_r[i]  <= load_data.size[i];
         best_r[i]  <= load_data.best[i];
+        if (TIERS == 1) begin
+          best_r[i].tier <= '0;
+        end
       end
     end
   end
@@ -571,28 +559,30 @@ module igz_clus_table
   // ==========================================================================
   // CLOSED RECORDS AND FIRING
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // the time goes out beside the record
-  function automatic rec_t entry_rec(hit_t best, size_t size, dm_t dm_lo, dm_t dm_hi,
-                                     logic truncated);
-    rec_t rec;
-    rec.beam = '0;
-    rec.count = best.count;
-    rec.dm = best.dm;
-    rec.width = best.width;
-    rec.snr = best.snr;
-    rec.size = size;
-    rec.dm_lo = dm_lo;
-    rec.dm_hi = dm_hi;
-    rec.flags = '{
-        epoch: best.epoch,
-        fill: best.fill,
-        overflow: 1'b0,
-        truncated: truncated,
-        storm: 1'b0
-    };
-    entry_rec = rec;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  rec_t victim_rec;
+  rec_t pick_rec;
+
+  igz_clus_record #(
+      .TIERS(TIERS)
+  ) u_victim_rec (
+      .i_best     (best_r[victim_idx]),
+      .i_size     (size_r[victim_idx]),
+      .i_dm_lo    (dm_lo_r[victim_idx]),
+      .i_dm_hi    (dm_hi_r[victim_idx]),
+      .i_truncated(1'b1),
+      .o_rec      (victim_rec)
+  );
+
+  igz_clus_record #(
+      .TIERS(TIERS)
+  ) u_pick_rec (
+      .i_best     (best_r[pick_idx]),
+      .i_size     (size_r[pick_idx]),
+      .i_dm_lo    (dm_lo_r[pick_idx]),
+      .i_dm_hi    (dm_hi_r[pick_idx]),
+      .i_truncated(trunc_r[pick_idx]),
+      .o_rec      (pick_rec)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -610,19 +600,13 @@ module igz_clus_table
 
   always_ff @(posedge i_clk) begin
     if (early_close) begin
-      close_rec_r <= entry_rec(
-          best_r[victim_idx], size_r[victim_idx], dm_lo_r[victim_idx], dm_hi_r[victim_idx], 1'b1
-      );
+      close_rec_r  <= victim_rec;
       close_time_r <= best_r[victim_idx].t;
+      close_pos_r  <= best_pos[victim_idx];
     end else begin
-      close_rec_r <= entry_rec(
-          best_r[pick_idx],
-          size_r[pick_idx],
-          dm_lo_r[pick_idx],
-          dm_hi_r[pick_idx],
-          trunc_r[pick_idx]
-      );
+      close_rec_r  <= pick_rec;
       close_time_r <= best_r[pick_idx].t;
+      close_pos_r  <= best_pos[pick_idx];
     end
   end
 
@@ -642,6 +626,7 @@ module igz_clus_table
   assign o_close_valid = close_valid_r;
   assign o_close_rec = close_rec_r;
   assign o_close_time = close_time_r;
+  assign o_close_pos = close_pos_r;
   assign o_open = open_r;
   assign o_fire_num = 5'($countones(fire_vec_r)) + 5'(victim_fire_r);
   assign o_unfired = unfired_r;
@@ -649,50 +634,16 @@ module igz_clus_table
   // ==========================================================================
   // EARLIEST FIRST TIME
   // ==========================================================================
-  // Ties go to the older entry, which is also the early-close choice.
-  function automatic min_t earliest(min_t a, min_t b, age_t older);
-    if (!a.valid) begin
-      earliest = b;
-    end else if (!b.valid) begin
-      earliest = a;
-    end else if (a.first == b.first) begin
-      earliest = older[a.idx][b.idx] ? a : b;
-    end else begin
-      earliest = time_before(b.first, a.first) ? b : a;
-    end
-  endfunction
-
-  min_t min_leaf[ENTRIES];
-  min_t min_level1[ENTRIES/2];
-  min_t min_level2[PARTS];
-  min_t min_level3[2];
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      min_leaf[i] = '{valid: valid_r[i], first: first_r[i], idx: idx_t'(i)};
-    end
-    for (int i = 0; i < ENTRIES / 2; i++) begin
-      min_level1[i] = earliest(min_leaf[2*i], min_leaf[2*i+1], older_r);
-    end
-    for (int i = 0; i < PARTS; i++) begin
-      min_level2[i] = earliest(min_level1[2*i], min_level1[2*i+1], older_r);
-    end
-    min_level3[0] = earliest(min_part_r[0], min_part_r[1], older_r);
-    min_level3[1] = earliest(min_part_r[2], min_part_r[3], older_r);
-  end
-
-  // Two register stages, so the result lags the table by two cycles
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < PARTS; i++) begin
-        min_part_r[i].valid <= 1'b0;
-      end
-      min_r.valid <= 1'b0;
-    end else begin
-      min_part_r <= min_level2;
-      min_r <= earliest(min_level3[0], min_level3[1], older_r);
-    end
-  end
+  igz_clus_earliest u_earliest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r),
+      .i_first(first_all),
+      .i_older(older_r),
+      .o_valid(min_valid),
+      .o_first(min_first),
+      .o_idx  (min_idx)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -704,8 +655,8 @@ module igz_clus_table
     end
   end
 
-  assign o_min_valid = min_r.valid;
-  assign o_min_first = min_r.first;
+  assign o_min_valid = min_valid;
+  assign o_min_first = min_first;
   assign o_settled   = (settle_r == 2'd2);
 
   // ==========================================================================
@@ -725,7 +676,7 @@ module igz_clus_table
   // The early-close choice must see the table as it is now
   a_victim_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      early_close |-> (o_settled && min_r.valid && valid_r[victim_idx]));
+      early_close |-> (o_settled && min_valid && valid_r[victim_idx]));
   a_survivor_in_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_hit && !new_cluster) |-> ($onehot(
       survivor_r
