@@ -5,7 +5,9 @@ module igz_core
     parameter int unsigned NCHAN = FULL_NCHAN,
     parameter int unsigned NDM_MAX = FULL_NDM,
     parameter int unsigned BEAMS = 1,
-    localparam int unsigned NENG = NCHAN / CHAN_PER_BANK
+    parameter int unsigned TIERS = 1,
+    localparam int unsigned NENG = NCHAN / CHAN_PER_BANK,
+    localparam int unsigned CONTEXTS = BEAMS * TIERS
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -63,7 +65,7 @@ module igz_core
   logic     [BEAMS-1:0][NCHAN-1:0] dead;
   logic     [BEAMS-1:0][NCHAN-1:0] sk_flags;
   logic     [BEAMS-1:0] storm;
-  logic     [BEAMS-1:0] blank;
+  logic     [CONTEXTS-1:0] blank;
   logic     [BEAMS-1:0] slot_free;
   norm_ev_t             norm_ev;
   rfi_ev_t              rfi_ev;
@@ -74,7 +76,8 @@ module igz_core
   igz_regs #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_regs (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -118,7 +121,7 @@ module igz_core
       .i_dead        (dead),
       .i_sk_flags    (sk_flags),
       .i_storm       (storm),
-      .i_blank       (blank & {BEAMS{o_plan_active}})
+      .i_blank       (blank & {CONTEXTS{o_plan_active}})
   );
 
   // The front end's watchdog limit follows the plan in force, not the shadow
@@ -147,7 +150,8 @@ module igz_core
 
   igz_norm #(
       .NCHAN(NCHAN),
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_norm (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -185,6 +189,32 @@ module igz_core
       .o_ev        (rfi_ev)
   );
 
+  // TIME-SCRUNCHING
+  logic  scr_valid;
+  logic  scr_ready;
+  samp_t scr_samp;
+
+  if (TIERS > 1) begin : g_scr
+    igz_scr #(
+        .NCHAN(NCHAN),
+        .TIERS(TIERS)
+    ) u_scr (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_samp_valid(rfi_valid),
+        .o_samp_ready(rfi_ready),
+        .i_samp      (rfi_samp),
+        .i_plan      (plan),
+        .o_samp_valid(scr_valid),
+        .i_samp_ready(scr_ready),
+        .o_samp      (scr_samp)
+    );
+  end else begin : g_no_scr
+    assign scr_valid = rfi_valid;
+    assign rfi_ready = scr_ready;
+    assign scr_samp  = rfi_samp;
+  end
+
   // ==========================================================================
   // DEDISPERSION
   // ==========================================================================
@@ -208,13 +238,14 @@ module igz_core
 
   igz_dbuf #(
       .NCHAN(NCHAN),
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_dbuf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_samp_valid (rfi_valid),
-      .o_samp_ready (rfi_ready),
-      .i_samp       (rfi_samp),
+      .i_samp_valid (scr_valid),
+      .o_samp_ready (scr_ready),
+      .i_samp       (scr_samp),
       .o_staged     (staged),
       .o_stage_tags (stage_tags),
       .i_sweep_start(sweep_start),
@@ -225,6 +256,7 @@ module igz_core
       .o_win_valid  (win_valid),
       .o_win        (win),
       .o_win_side   (win_side),
+      .i_plan       (plan),
       .o_stall      (dd_stall),
       .o_slot_free  (slot_free)
   );
@@ -232,7 +264,8 @@ module igz_core
   igz_dly #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_dly (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -255,7 +288,8 @@ module igz_core
 
   igz_sum #(
       .NCHAN(NCHAN),
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_sum (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -283,19 +317,22 @@ module igz_core
 
   igz_box #(
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_box (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_dd_valid (dd_valid),
       .i_dd       (dd),
+      .i_plan     (plan),
       .o_box_valid(box_valid),
       .o_box      (box)
   );
 
   igz_snr #(
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_snr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -312,7 +349,8 @@ module igz_core
   );
 
   igz_clus #(
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_clus (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -331,6 +369,12 @@ module igz_core
       .o_storm       (storm),
       .o_ev          (clus_ev)
   );
+
+  // BUILD CHECK
+  if (!((TIERS == 1) || ((TIERS == TIERS_LIMIT) && (BEAMS == 1)))) begin : g_bad_tiers
+    $error("igz_core: TIERS must be 1, or 4 with BEAMS = 1 (TIERS = %0d, BEAMS = %0d)", TIERS,
+           BEAMS);
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

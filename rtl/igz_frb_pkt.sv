@@ -4,7 +4,8 @@ module igz_frb_pkt
 #(
     parameter int unsigned NCHAN   = FULL_NCHAN,
     parameter int unsigned NDM_MAX = FULL_NDM,
-    parameter int unsigned BEAMS   = 1
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 1
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -84,7 +85,8 @@ module igz_frb_pkt
   igz_core #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_core (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

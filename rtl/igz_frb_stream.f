@@ -21,6 +21,9 @@ rtl/igz_norm_quant.sv
 rtl/igz_norm.sv
 rtl/igz_rfi_sk.sv
 rtl/igz_rfi.sv
+rtl/igz_scr.sv
+rtl/igz_dbuf_stage.sv
+rtl/igz_dbuf_lines.sv
 rtl/igz_dbuf.sv
 rtl/igz_dly.sv
 rtl/igz_sum.sv
@@ -33,9 +36,15 @@ rtl/igz_snr_plan.sv
 rtl/igz_snr_stats.sv
 rtl/igz_snr.sv
 rtl/igz_clus_park.sv
+rtl/igz_clus_merge.sv
+rtl/igz_clus_close.sv
+rtl/igz_clus_earliest.sv
+rtl/igz_clus_record.sv
 rtl/igz_clus_table.sv
 rtl/igz_clus_release.sv
 rtl/igz_clus_cand.sv
+rtl/igz_clus_storm.sv
+rtl/igz_clus_horizon.sv
 rtl/igz_clus.sv
 rtl/igz_core.sv
 rtl/igz_frb_stream.sv
