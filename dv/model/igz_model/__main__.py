@@ -21,6 +21,7 @@ def main(argv=None):
     snr.add_argument("--pulses", type=int, default=200)
     snr.add_argument("--seed", type=int, default=7)
     snr.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of full4, pulses per beam")
+    snr.add_argument("--tiers", type=int, choices=(1, 4), default=1, help="4: every tier of fullt, pulses per tier")
     snr.add_argument("--jobs", type=int, default=0, help="processes of the four-beam run, all cores by default")
 
     budget = sub.add_parser("snr-budget", help="S/N loss of every stage of the chain, never fails")
@@ -34,6 +35,7 @@ def main(argv=None):
     rfi.add_argument("--seed", type=int, default=11)
     rfi.add_argument("--no-packet", action="store_true", help="leave out the packet variant's part")
     rfi.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of test4, pulses per beam")
+    rfi.add_argument("--tiers", type=int, choices=(1, 4), default=1, help="4: a four-tier plan on testt")
 
     weak = sub.add_parser("weakness", help="measure a listed weakness of the search plan, never fails")
     weak.add_argument("--run", required=True, choices=("gain-step", "weak-impulses", "coloured-noise"))
@@ -81,6 +83,17 @@ def main(argv=None):
                 print(f"{case['name']}: warning: {warning}")
                 status = 1
         return status
+    if args.command in ("snr-target", "rfi-target") and args.beams == 4 and args.tiers == 4:
+        print("a build has either four beams or four tiers, not both")
+        return 2
+    if args.command == "snr-target" and args.tiers == 4:
+        from .targets_tiers import snr_target_tiers
+
+        return snr_target_tiers(args.pulses, args.seed, workers=args.jobs or 2)
+    if args.command == "rfi-target" and args.tiers == 4:
+        from .targets_tiers import rfi_target_tiers
+
+        return rfi_target_tiers(args.pulses, args.spectra, args.seed, packet=not args.no_packet)
     if args.command == "snr-target" and args.beams == 4:
         from .targets4 import snr_target4
 

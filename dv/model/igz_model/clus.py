@@ -1,11 +1,13 @@
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
-from .params import CLUS_ENTRIES, RELEASE_ENTRIES
+from .params import CLUS_ENTRIES, RELEASE_ENTRIES, TIERS_LIMIT, tier_plans
 
 TIME_MASK = (1 << 32) - 1
 SIZE_MAX = 0xFFFF
 HIT_COUNT_MAX = 65536
 RUN_MAX = 255
+POS_MAX = (1 << 13) - 1  # positions of a record are clipped to 13 bits
+UNBOUNDED = None  # searched time of a tier the plan no longer has
 
 
 def before(a, b):
@@ -42,10 +44,15 @@ class Record:
     epoch: int = 0
     t: int = 0  # best time, or storm start time
     beam: int = 0
+    tier: int = 0
+    pos: int = 0  # position of the best member
+    fire: object = field(default=None, compare=False, repr=False)  # Fire of the cluster, None for a storm
 
     def beats(self):
         beat0 = (self.count & ((1 << 48) - 1)) | (self.dm & 0x3FF) << 48 | (self.width & 7) << 58
-        beat0 |= (self.beam & 3) << 61
+        beat0 |= ((self.beam | self.tier) & 3) << 61
+        low = min(POS_MAX, max(0, self.dm_lo))
+        high = min(POS_MAX, max(0, self.dm_hi))
         flags = (
             int(self.storm)
             | int(self.truncated) << 1
@@ -57,8 +64,10 @@ class Record:
             (self.snr & 0xFFFF)
             | (self.size & 0xFFFF) << 16
             | flags << 32
-            | (self.dm_lo & 0x3FF) << 40
-            | (self.dm_hi & 0x3FF) << 50
+            | (low & 0x3FF) << 40
+            | (low >> 10) << 37
+            | (high & 0x3FF) << 50
+            | (high >> 10) << 60
         )
         return beat0, beat1
 
@@ -73,21 +82,26 @@ class Cluster:
     size: int
     best: object  # Hit
     fired: bool = False
+    tier: int = 0  # highest tier among the members
+    fire: object = None  # Fire, once fired
 
 
 @dataclass
 class Fire:
     batch_t: int  # batch whose event made it fire
     first: int  # first time of the cluster when it fired
+    tier: int = 0  # tier whose searched time it waited on
 
 
 def better(a, b):
     """Member a is better than member b."""
     if a.snr != b.snr:
         return a.snr > b.snr
-    if a.t != b.t:
-        return before(a.t, b.t)
-    return a.dm < b.dm
+    if a.tau != b.tau:
+        return before(a.tau, b.tau)
+    if a.pos != b.pos:
+        return a.pos < b.pos
+    return a.tier < b.tier
 
 
 @dataclass
@@ -97,6 +111,9 @@ class Limits:
     span_max: int = 0
     storm_hits: int = 0
     storm_batches: int = 0
+    tiers: int = 1
+    lowest: tuple = (0,)  # lowest position of every planned tier
+    dm0: tuple = (0,)  # DM0 of every planned tier
 
 
 class PlanState:
@@ -132,7 +149,10 @@ class Clusterer:
         self.storm_t = 0
         self.storm_count = 0
         self.storm_epoch = 0
+        self.storm_tier = 0
         self.fires = []  # Fire of every firing, in order
+        self.searched = [UNBOUNDED] * TIERS_LIMIT  # S_k of every tier
+        self.batch_tier = 0
 
     @property
     def limits(self):
@@ -165,24 +185,49 @@ class Clusterer:
     def _plan_switch(self, batch, plan):
         if self.epoch is not None and batch.epoch == self.epoch:
             return
+        first_plan = self.epoch is None
+        old_tiers = self.limits.tiers
         self.epoch = batch.epoch
+        tiers = getattr(plan, "tiers", 1)
+        dm0 = tuple(own.dm0 for own in tier_plans(plan))
         self.limits = Limits(
             w=plan.clus_w,
             dmwin=plan.clus_dmwin,
             span_max=plan.span_max,
             storm_hits=plan.storm_hits,
             storm_batches=plan.storm_batches,
+            tiers=tiers,
+            lowest=tuple((dm0[k] << k) - dm0[0] for k in range(tiers)),
+            dm0=dm0,
         )
         self.plan_switches += 1
 
+        # Searched times: a dropped tier is searched without bound, an added one up to the switch
+        switch = (batch.t << getattr(batch, "tier", 0)) & TIME_MASK
+        for k in range(TIERS_LIMIT):
+            if k >= tiers:
+                self.searched[k] = UNBOUNDED
+            elif first_plan or k >= old_tiers:
+                self.searched[k] = (switch - 1) & TIME_MASK
+
     def batch_start(self, batch, plan):
         self._plan_switch(batch, plan)
-        self.batch_t = batch.t
+        tier = getattr(batch, "tier", 0)
+        self.batch_tier = tier
+        self.batch_t = ((batch.t << tier) + (1 << tier) - 1) & TIME_MASK
         self.batch_count = batch.counts[0]
         self.batch_epoch = batch.epoch
         self.n = 0
 
+    def place(self, hit):
+        """Time and position of a hit on the common axes."""
+        lim = self.limits
+        tier = hit.tier
+        hit.tau = ((hit.t << tier) + (1 << tier) - 1) & TIME_MASK
+        hit.pos = ((lim.dm0[tier] + hit.dm) << tier) - lim.dm0[0]
+
     def hit(self, hit):
+        self.place(hit)
         self.n = min(HIT_COUNT_MAX, self.n + 1)
         lim = self.limits
         if self.storm:
@@ -197,24 +242,42 @@ class Clusterer:
             self.storm_t = self.batch_t
             self.storm_count = self.batch_count
             self.storm_epoch = self.batch_epoch
+            self.storm_tier = self.batch_tier
             return
         self._cluster(hit)
+
+    def waits_on(self, cluster):
+        """Tier whose searched time decides when the cluster fires and closes."""
+        lim = self.limits
+        tier = cluster.tier
+        above = tier + 1
+        if above < lim.tiers and cluster.dm_hi + (lim.dmwin << above) >= lim.lowest[above]:
+            return above
+        return tier
+
+    def _reached(self, time, tier):
+        """Time plus the tier's window is not after the tier's searched time."""
+        searched = self.searched[tier]
+        if searched is UNBOUNDED:
+            return True
+        return notafter((time + (self.limits.w << tier)) & TIME_MASK, searched)
 
     def batch_end(self, batch, plan):
         """Returns the records that leave the release queue."""
         self._plan_switch(batch, plan)
         lim = self.limits
-        end = (self.batch_t + 3) & TIME_MASK
+        tier = getattr(batch, "tier", 0)
+        self.searched[tier] = (((batch.t + 4) << tier) - 1) & TIME_MASK
 
         # Fire
         for cluster in self._by_age():
-            if not cluster.fired and notafter((cluster.first + lim.w) & TIME_MASK, end):
+            if not cluster.fired and self._reached(cluster.first, self.waits_on(cluster)):
                 self._fire(cluster)
 
         # Close
         closing = []
         for cluster in self._by_age():
-            if notafter((cluster.last + lim.w) & TIME_MASK, end):
+            if self._reached(cluster.last, self.waits_on(cluster)):
                 closing.append((cluster, False))
             elif ((cluster.last - cluster.first) & TIME_MASK) + 1 >= lim.span_max:
                 closing.append((cluster, True))
@@ -241,13 +304,18 @@ class Clusterer:
                         storm=True,
                         epoch=self.storm_epoch,
                         t=self.storm_t,
+                        tier=self.storm_tier,
                     )
                 )
         else:
             self.run = min(RUN_MAX, self.run + 1) if stormy else 0
 
         # Release
-        horizon = (self.batch_t + 4) & TIME_MASK
+        horizon = None
+        for k in range(lim.tiers):
+            if self.searched[k] is not UNBOUNDED:
+                searched = (self.searched[k] + 1) & TIME_MASK
+                horizon = searched if horizon is None else earlier(horizon, searched)
         for cluster in self.clusters:
             horizon = earlier(horizon, cluster.first)
         if self.storm:
@@ -266,17 +334,19 @@ class Clusterer:
         return sorted(self.clusters, key=lambda c: c.age)
 
     def _key(self, record, horizon):
-        return (rel(record.t, horizon), record.dm, int(record.storm))
+        return (rel(record.t, horizon), record.pos, record.tier, int(record.storm))
 
     def _friends(self, hit):
         lim = self.limits
+        w = lim.w << hit.tier
+        dmwin = lim.dmwin << hit.tier
         out = []
         for cluster in self._by_age():
-            if not notafter((cluster.first - lim.w) & TIME_MASK, hit.t):
+            if not notafter((cluster.first - w) & TIME_MASK, hit.tau):
                 continue
-            if not notafter(hit.t, (cluster.last + lim.w) & TIME_MASK):
+            if not notafter(hit.tau, (cluster.last + w) & TIME_MASK):
                 continue
-            if hit.dm + lim.dmwin < cluster.dm_lo or hit.dm > cluster.dm_hi + lim.dmwin:
+            if hit.pos + dmwin < cluster.dm_lo or hit.pos > cluster.dm_hi + dmwin:
                 continue
             out.append(cluster)
         return out
@@ -290,12 +360,13 @@ class Clusterer:
             self.clusters.append(
                 Cluster(
                     age=self.serial,
-                    first=hit.t,
-                    last=hit.t,
-                    dm_lo=hit.dm,
-                    dm_hi=hit.dm,
+                    first=hit.tau,
+                    last=hit.tau,
+                    dm_lo=hit.pos,
+                    dm_hi=hit.pos,
                     size=1,
                     best=hit,
+                    tier=hit.tier,
                 )
             )
             self.serial += 1
@@ -320,19 +391,23 @@ class Clusterer:
             if better(other.best, into.best):
                 into.best = other.best
             into.fired = into.fired or other.fired
+            into.fire = into.fire or other.fire
+            into.tier = max(into.tier, other.tier)
             self.clusters.remove(other)
-        into.first = earlier(into.first, hit.t)
-        into.last = hit.t if before(into.last, hit.t) else into.last
-        into.dm_lo = min(into.dm_lo, hit.dm)
-        into.dm_hi = max(into.dm_hi, hit.dm)
+        into.first = earlier(into.first, hit.tau)
+        into.last = hit.tau if before(into.last, hit.tau) else into.last
+        into.dm_lo = min(into.dm_lo, hit.pos)
+        into.dm_hi = max(into.dm_hi, hit.pos)
         into.size = min(SIZE_MAX, into.size + 1)
+        into.tier = max(into.tier, hit.tier)
         if better(hit, into.best):
             into.best = hit
 
     def _fire(self, cluster):
         cluster.fired = True
         self.counters.add("CL_TRIGGERS")
-        self.fires.append(Fire(batch_t=self.batch_t, first=cluster.first))
+        cluster.fire = Fire(batch_t=self.batch_t, first=cluster.first, tier=self.waits_on(cluster))
+        self.fires.append(cluster.fire)
 
     def _close(self, cluster, truncated):
         if not cluster.fired:
@@ -353,7 +428,10 @@ class Clusterer:
                 truncated=truncated,
                 fill=bool(best.fill),
                 epoch=best.epoch,
-                t=best.t,
+                t=best.tau,
+                tier=best.tier,
+                pos=best.pos,
+                fire=cluster.fire,
             )
         )
 

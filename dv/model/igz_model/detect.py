@@ -2,7 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .params import DM_PER_GROUP, LANES, WIDTHS
+from .params import DM_PER_GROUP, LANES, WIDTHS, tier_plans
 
 HISTORY = 15  # dedispersed samples kept per trial
 SNR_MAX = 65535
@@ -35,6 +35,30 @@ class Hit:
     snr: int
     fill: bool
     epoch: int
+    tier: int = 0  # t and dm count samples and trials of this tier
+    tau: int = 0  # time and position on the common axes, set by the clusterer
+    pos: int = 0
+
+
+@dataclass
+class Blanking:
+    """Blanking state of one tier."""
+
+    epoch: int = None
+    plan: object = None
+    phase: int = STALE
+    t0: int = 0
+    warm_left: int = 0
+
+
+def _tier0_field(name):
+    def read(det):
+        return getattr(det.blanking.setdefault(0, Blanking()), name)
+
+    def write(det, value):
+        setattr(det.blanking.setdefault(0, Blanking()), name, value)
+
+    return property(read, write)
 
 
 def boxcars(history, dd):
@@ -99,58 +123,68 @@ class Detector:
         self.dev_x = rng.integers(0, (DEV_MAX << FRACTION) + 1, size=groups, dtype=np.int64)
         self.age = np.zeros(groups, dtype=np.int64)
         self.held_run = np.zeros(groups, dtype=np.int64)
-        self.epoch = None
-        self.phase = STALE
-        self.t0 = 0
-        self.warm_left = 0
-        self.plan = None
+        self.blanking = {}  # tier to its Blanking
 
-    def _restart_stats(self):
-        self.age[:] = 0
-        self.held_run[:] = 0
+    # Tier 0's blanking state, the only one of a one-tier plan
+    epoch = _tier0_field("epoch")
+    plan = _tier0_field("plan")
+    phase = _tier0_field("phase")
+    t0 = _tier0_field("t0")
 
-    def entries(self, groups):
-        """Reference and deviation in force per width code for the first groups."""
-        return derived(self.mean_x[:groups], self.dev_x[:groups], self.age[:groups])
+    def _restart_stats(self, groups):
+        self.age[groups] = 0
+        self.held_run[groups] = 0
 
-    def _blanking(self, batch, plan):
-        if self.epoch is None or batch.epoch != self.epoch or plan is not self.plan:
+    def entries(self, groups, first=0):
+        """Reference and deviation in force per width code for groups first .. first + groups - 1."""
+        rows = slice(first, first + groups)
+        return derived(self.mean_x[rows], self.dev_x[rows], self.age[rows])
+
+    def _blanking(self, batch, plan, tier, groups):
+        state = self.blanking.setdefault(tier, Blanking())
+        max_delay = tier_plans(plan)[tier].max_delay
+        if state.epoch is None or batch.epoch != state.epoch or plan is not state.plan:
             new_epoch = True
-            self.epoch = batch.epoch
-            self.plan = plan
+            state.epoch = batch.epoch
+            state.plan = plan
         else:
             new_epoch = False
         if new_epoch or batch.restart:
-            self.t0 = batch.t
-            self.phase = STALE
-            self._restart_stats()
-        elif self.phase == STALE and ((batch.t - self.t0) & TIME_MASK) >= plan.max_delay + 16:
-            self.phase = WARM
-            self.warm_left = plan.snr_warm
-            self._restart_stats()
-        if self.phase == WARM and self.warm_left == 0:
-            self.phase = LIVE
-        blanked = self.phase != LIVE
-        if self.phase == WARM:
-            self.warm_left -= 1
+            state.t0 = batch.t
+            state.phase = STALE
+            self._restart_stats(groups)
+        elif state.phase == STALE and ((batch.t - state.t0) & TIME_MASK) >= max_delay + 16:
+            state.phase = WARM
+            state.warm_left = plan.snr_warm
+            self._restart_stats(groups)
+        if state.phase == WARM and state.warm_left == 0:
+            state.phase = LIVE
+        blanked = state.phase != LIVE
+        if state.phase == WARM:
+            state.warm_left -= 1
         return blanked
 
     def sweep(self, sweep, plan):
         """Return the hits of one sweep in clusterer order, and whether it was blanked."""
         batch = sweep.batch
-        ndm = plan.ndm
-        blanked = self._blanking(batch, plan)
+        tier = getattr(batch, "tier", 0)
+        own = tier_plans(plan)[tier]
+        ndm = own.ndm
+        rows = slice(own.row_base, own.row_base + ndm)
+        first = own.row_base // DM_PER_GROUP
+        groups = ndm // DM_PER_GROUP
+        group_rows = slice(first, first + groups)
+        blanked = self._blanking(batch, plan, tier, group_rows)
         if blanked:
             self.counters.add("SNR_BLANKED")
 
-        box = boxcars(self.history[:ndm], sweep.dd)
-        self.history[:ndm] = np.concatenate([self.history[:ndm], sweep.dd], axis=1)[:, LANES:]
+        box = boxcars(self.history[rows], sweep.dd)
+        self.history[rows] = np.concatenate([self.history[rows], sweep.dd], axis=1)[:, LANES:]
 
         # Score against the entries in force
-        groups = ndm // DM_PER_GROUP
         box_g = box.reshape(groups, DM_PER_GROUP, LANES, WIDTHS)
-        ready = self.age[:groups] >= 2
-        ref, dev = self.entries(groups)
+        ready = self.age[group_rows] >= 2
+        ref, dev = self.entries(groups, first)
         thr = np.minimum(THR_MAX, (plan.snr_thr * dev + 128) >> 8)
         recip, shift = reciprocal(dev)
         diff = box_g * 64 - ref[:, None, None, :]
@@ -180,19 +214,21 @@ class Detector:
                             snr=int(values[code]),
                             fill=batch.fills[lane],
                             epoch=batch.epoch,
+                            tier=tier,
                         )
                     )
             self.counters.add("SNR_HITS", len(hits))
 
-        self._update(diff[..., 0].reshape(groups, DM_PER_GROUP * LANES), groups, plan)
+        self._update(diff[..., 0].reshape(groups, DM_PER_GROUP * LANES), groups, plan, first)
         return hits, blanked
 
-    def _update(self, values, groups, plan):
+    def _update(self, values, groups, plan, first=0):
         """Update the width-1 entry of every group from its 64 width-1 values [groups, 64]."""
-        age = self.age[:groups].copy()
-        run = self.held_run[:groups]
-        mean_x = self.mean_x[:groups]
-        dev_x = self.dev_x[:groups]
+        rows = slice(first, first + groups)
+        age = self.age[rows].copy()
+        run = self.held_run[rows]
+        mean_x = self.mean_x[rows]
+        dev_x = self.dev_x[rows]
         ref = np.where(age == 0, 0, rounded(mean_x))
         dev = rounded(dev_x)
         cap = 1 << plan.snr_rate
@@ -219,7 +255,7 @@ class Detector:
         wanted = ready & (age >= HOLD_MIN_AGE) & (far >= 1) & (far <= HOLD_MAX)
         held = wanted & (run != HOLD_RUN)
 
-        self.mean_x[:groups] = np.where(held, mean_x, new_mean)
-        self.dev_x[:groups] = np.where(held, dev_x, new_dev)
-        self.held_run[:groups] = np.where(held, run + 1, 0)
-        self.age[:groups] = np.where(restart, 1, np.minimum(cap, age + 1))
+        self.mean_x[rows] = np.where(held, mean_x, new_mean)
+        self.dev_x[rows] = np.where(held, dev_x, new_dev)
+        self.held_run[rows] = np.where(held, run + 1, 0)
+        self.age[rows] = np.where(restart, 1, np.minimum(cap, age + 1))

@@ -36,7 +36,10 @@ DEFAULT_PLAN = {
     "storm_hits": 64,
     "storm_batches": 4,
     "mask": [],
+    "tiers": 1,
 }
+
+TIER_KEYS = ("tier_ndm", "tier_dm0", "tier_region")
 
 SWEEP_MARGIN = 4000  # cycles the bench waits beyond the last model activity
 SLOT_MARGIN = 12  # highest slot use a packet case may reach unless it expects PKT_FULL
@@ -53,7 +56,36 @@ def fixed(value, frac, width):
     return max(0, min((1 << width) - 1, int(round(value * (1 << frac)))))
 
 
-def plan_registers(plan, nchan):
+def settle_tiers(plan, given):
+    """Tier 0 of the tier lists and the plain keys agree; given holds the keys the case set."""
+    for key, plain in (("tier_ndm", "ndm"), ("tier_dm0", "dm0")):
+        if key not in given:
+            continue
+        if plain in given and given[plain] != given[key][0]:
+            raise ValueError(f"{key}[0] = {given[key][0]} differs from {plain} = {given[plain]}")
+        plan[plain] = given[key][0]
+
+
+def tier_fields(plan):
+    """NDM, DM0 and region of all four tiers, zero where the case gives none."""
+    ndm = [plan["ndm"]] + list(plan.get("tier_ndm", [])[1:])
+    dm0 = [plan["dm0"]] + list(plan.get("tier_dm0", [])[1:])
+    region = list(plan.get("tier_region", [P.DEPTH]))
+    pad = [0] * P.TIERS_LIMIT
+    return (ndm + pad)[: P.TIERS_LIMIT], (dm0 + pad)[: P.TIERS_LIMIT], (region + pad)[: P.TIERS_LIMIT]
+
+
+def tier_registers(plan):
+    """(addr, data) writes of the tier block."""
+    ndm, dm0, region = tier_fields(plan)
+    regs = [(P.REG_PLAN_TIERS, plan.get("tiers", 1)), (P.REG_TIER_BASE + P.TIER_REGION, region[0])]
+    for k in range(1, P.TIERS_LIMIT):
+        base = P.REG_TIER_BASE + P.TIER_STRIDE * k
+        regs += [(base + P.TIER_NDM, ndm[k]), (base + P.TIER_DM0, dm0[k]), (base + P.TIER_REGION, region[k])]
+    return regs
+
+
+def plan_registers(plan, nchan, tiers=1):
     """(addr, data) writes of the shadow plan, COEF excluded."""
     mask_words = [0] * 8
     for channel in plan["mask"]:
@@ -77,7 +109,46 @@ def plan_registers(plan, nchan):
         (P.REG_PLAN_STORM, plan["storm_hits"] | plan["storm_batches"] << 16),
     ]
     regs += [(P.REG_MASK_BASE + 4 * k, word) for k, word in enumerate(mask_words[: (nchan + 31) // 32])]
+    if tiers > 1:
+        regs += tier_registers(plan)
+    elif plan.get("tiers", 1) != 1 or any(key in plan for key in TIER_KEYS):
+        raise ValueError("tier keys need a tiered build")
     return regs
+
+
+def example_tier_plan(build="testt", decim=1, fill=1.0, band=None):
+    """The far-reaching example plan of the interface note, scaled to a tiered build.
+
+    Regions are 256, 256, 512 and 1,024 samples as in the note, every tier has
+    NDM_MAX / 4 trials, and each tier continues the one below it. Returns the
+    plan keys and the band keys of a case, with the DM step set so that the
+    tier nearest its limit has a largest delay of fill times its region less 8.
+    """
+    nchan, ndm_max = P.BUILDS[build]
+    band = band or {"f_lo": 1200.0, "f_hi": 1500.0}
+    ndm = [ndm_max // P.TIERS_LIMIT] * P.TIERS_LIMIT
+    region = [256, 256, 512, 1024]
+    dm0 = [0]
+    for k in range(1, P.TIERS_LIMIT):
+        dm0.append((dm0[k - 1] + ndm[k - 1]) // 2)
+    unit = cold_plasma_coef(Band(band["f_lo"], band["f_hi"], nchan), 1.0, decim).max()
+    coef_max = min((region[k] - P.DELAY_MARGIN - 0.5) / (dm0[k] + ndm[k] - 1) for k in range(P.TIERS_LIMIT))
+    plan = {
+        "decim": decim,
+        "ndm": ndm[0],
+        "dm0": dm0[0],
+        "tiers": P.TIERS_LIMIT,
+        "tier_ndm": ndm,
+        "tier_dm0": dm0,
+        "tier_region": region,
+    }
+    return plan, dict(band, dm_step=float(fill * coef_max / unit))
+
+
+def tier_position(plan, tier, trial):
+    """One-tier trial position of a tier's trial."""
+    _, dm0, _ = tier_fields(plan)
+    return (1 << tier) * (dm0[tier] + trial) - dm0[0]
 
 
 @dataclass
@@ -92,6 +163,38 @@ class Schedule:
 
 
 class CaseBuilder:
+    """Stimulus and expected results of one case.
+
+    A tiered build ("build": "testt", "layoutt" or "fullt") takes these keys
+    beside those of the one-tier cases:
+
+    plan, and every "plan" of "plans"
+        "tiers": PLAN_TIERS, 1 by default.
+        "tier_ndm", "tier_dm0", "tier_region": lists of NDM_k, DM0_k and
+        REGION_k from tier 0 up, written to the tier block. Entry 0 of
+        "tier_ndm" and "tier_dm0" repeats "ndm" and "dm0" (either may be
+        left out, and the case fails when both are given and differ).
+        Missing entries are zero, and a missing "tier_region" is [2048].
+        Fields of tiers at or above "tiers" are written but not used, so a
+        case can plan a refused plan of any cause. A mid-stream plan that
+        changes only tier 0 leaves the other lists as they were.
+    band
+        "coef_max": the largest COEF in samples per DM step at the plan's
+        DECIM, which sets the DM step instead of "max_delay".
+    pulses
+        "position": one-tier trial position r = 2^k (DM0_k + d) - DM0_0 of
+        the pulse's DM (fractional allowed), instead of "trial". Or "tier"
+        and "trial" (trial d of that tier, fractional allowed), which give
+        the same position. "time": decimated sample in which the pulse ends
+        in the channel of zero delay, instead of "at"; slot
+        (time + 1) x DECIM - 1 of the first plan. "width" stays in decimated
+        samples, so a pulse of w tier-k samples has width w x 2^k.
+
+    example_tier_plan() gives the example plan of the interface note scaled
+    to a tiered build, and tier_position() the position of a tier's trial.
+    A one-tier build refuses every tier key.
+    """
+
     COUNTER_WORDS = 64  # counter registers a read may expect a model value of
 
     def __init__(self, case, variant="stream"):
@@ -103,6 +206,7 @@ class CaseBuilder:
         self.reset_beat = None
         self.name = case.get("name", "case")
         self.nchan, self.ndm_max = P.BUILDS[case.get("build", "test")]
+        self.tiers = P.TIERS_OF_BUILD.get(case.get("build", "test"), 1)
         self.rng = np.random.default_rng(case.get("seed", 1))
         self.period = case.get("period", 400)
         self.slots = case["slots"]
@@ -111,13 +215,17 @@ class CaseBuilder:
         base = dict(DEFAULT_PLAN)
         base["ndm"] = self.ndm_max
         base.update(case.get("plan", {}))
+        settle_tiers(base, case.get("plan", {}))
         self.plans = [(-1, base)]
         for change in case.get("plans", []):
             plan = dict(self.plans[-1][1])
             plan.update(change.get("plan", {}))
+            settle_tiers(plan, change.get("plan", {}))
             self.plans.append((change["after"], plan))
         last_trial = base["dm0"] + base["ndm"] - 1
-        if "dm_step" in band:
+        if "coef_max" in band:
+            self.dm_step = band["coef_max"] / cold_plasma_coef(self.band, 1.0, base["decim"]).max()
+        elif "dm_step" in band:
             self.dm_step = band["dm_step"]
         else:
             self.dm_step = dm_step_for(self.band, base["decim"], band.get("max_delay", 256), last_trial)
@@ -146,8 +254,8 @@ class CaseBuilder:
         for channel, word in enumerate(words):
             if old_words is None or old_words[channel] != word:
                 shadow.append((P.REG_COEF_BASE + 4 * channel, int(word)))
-        new_regs = plan_registers(plan, self.nchan)
-        old_regs = None if previous is None else dict(plan_registers(previous, self.nchan))
+        new_regs = plan_registers(plan, self.nchan, self.tiers)
+        old_regs = None if previous is None else dict(plan_registers(previous, self.nchan, self.tiers))
         for addr, data in new_regs:
             if old_regs is None or old_regs.get(addr) != data:
                 shadow.append((addr, data))
@@ -162,13 +270,23 @@ class CaseBuilder:
         sky = Sky(self.nchan, self.slots, noise.get("mean", 64.0), noise.get("sigma", 8.0), self.rng)
         self.pulses = []
         for item in self.case.get("pulses", []):
-            plan = self.plan_at(item["at"])
+            if "time" in item:
+                at = (item["time"] + 1) * self.plans[0][1]["decim"] - 1
+            else:
+                at = item["at"]
+            plan = self.plan_at(at)
             width = item.get("width", 1)
             if "snr" in item:
                 amplitude = item["snr"] / math.sqrt(self.nchan * width * plan["decim"])
             else:
                 amplitude = item["amplitude"]
-            pulse = Pulse(item["at"], item["trial"], width, amplitude)
+            if "position" in item:
+                position = item["position"]
+            elif "tier" in item:
+                position = tier_position(plan, item["tier"], item["trial"])
+            else:
+                position = item["trial"]
+            pulse = Pulse(at, position, width, amplitude)
             trial = plan["dm0"] + pulse.trial
             delays_in = np.round(self.coef_float(plan) * trial * plan["decim"]).astype(np.int64)
             sky.add_pulse(pulse, delays_in, plan["decim"])
@@ -335,7 +453,7 @@ class CaseBuilder:
         self.regops.sort(key=lambda op: op.ord)
 
     def build_word(self):
-        return self.nchan | self.ndm_max << 16
+        return self.nchan | self.ndm_max << 16 | (self.tiers - 1) << P.BUILD_TIERS_LSB
 
     # READS WITH MODEL VALUES
     def resolve_reads(self):
@@ -366,7 +484,7 @@ class CaseBuilder:
             beats.append(beat)
             spectra -= beat[1]
         writes = [op for op in self.regops[:index] if op.kind == "W"]
-        return run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), **options)
+        return run(self.nchan, self.ndm_max, beats, writes, seed=self.case.get("seed", 1), tiers=self.tiers, **options)
 
     def counters_before(self, index):
         """Counters after the spectra and writes that come before regops[index]."""
@@ -392,6 +510,8 @@ class CaseBuilder:
         masks = dict(P.PLAN_FIELD_MASK)
         masks.update({P.REG_FE_GAP: 0x0F0F, P.REG_FE_PERIOD: 0xFFFFFF, P.REG_FE_TIMEOUT: 0xFFFFFF})
         masks.update({P.REG_FE_DST_IP: 0xFFFFFFFF, P.REG_FE_DST_PORT: 0xFFFF, P.REG_IRQ_ENABLE: 0x7F})
+        if self.tiers > 1:
+            masks.update(P.TIER_FIELD_MASK)
         for word in range(8):
             masks[P.REG_MASK_BASE + 4 * word] = 0xFFFFFFFF if 32 * word < self.nchan else 0
         for channel in range(256):
@@ -399,6 +519,8 @@ class CaseBuilder:
         if addr not in masks:
             raise ValueError(f"no model value for a read of 0x{addr:03x}")
         value = P.PLAN_RESET.get(addr, 0x108 if addr == P.REG_FE_GAP else 0)
+        if self.tiers > 1:
+            value = P.TIER_RESET.get(addr, value)
         written = addr < P.REG_COEF_BASE
         for op in self.regops[:index]:
             if op.kind == "W" and op.addr == addr:
@@ -440,6 +562,7 @@ class CaseBuilder:
             stall=stall,
             seed=self.case.get("seed", 1),
             variant=self.variant,
+            tiers=self.tiers,
         )
         last_fill = max([s.cycle for s in probe.spectra_out if s.source < 0] + [self.ends[-1]])
         self.drain = self.case.get("drain", 0) or (last_fill - self.ends[-1] + SWEEP_MARGIN)
@@ -452,6 +575,7 @@ class CaseBuilder:
             stall=stall,
             seed=self.case.get("seed", 1),
             variant=self.variant,
+            tiers=self.tiers,
         )
         if self.variant == "pkt":
             self.check_slots()
@@ -511,25 +635,54 @@ class CaseBuilder:
         if early:
             self.warnings.append(f"the watchdog reaches its fill limit at cycle {early[0]}, before the last frame")
 
+    def trigger_deadline(self, fire, done, plan):
+        """Cycle by which the trigger of a fire is due: W + 8 periods of its tier after its batch ends."""
+        result = self.result
+        tier = fire.tier
+        start_batch = (fire.first >> tier) & ~3
+        completed = result.tier_batch_done.get((tier, start_batch), done)
+        origin = completed.cycle
+        if self.case.get("nominal_origin"):
+            origin = min(origin, self.nominal_end(completed.count))
+        nominal = self.case.get("nominal_period", self.fe_period or self.period)
+        deadline = origin + ((plan.clus_w + 8) << tier) * plan.decim * nominal + self.case.get("trigger_slack", 0)
+        return origin, deadline
+
+    def last_end(self, cycle):
+        """Ordinal of the latest input spectrum that ends no later than cycle, the first one if none does."""
+        ends = self.ends
+        return max(i for i, end in enumerate(ends) if end <= cycle) if ends[0] <= cycle else 0
+
     def trigger_lines(self):
         result = self.result
         ends = self.ends
         lines = []
-        slack = self.case.get("trigger_slack", 0)
         for fire, done, plan in result.triggers:
             due = done.cycle
-            ordinal = max(i for i, end in enumerate(ends) if end <= due) if ends[0] <= due else 0
-            start_batch = fire.first & ~3
-            completed = result.batch_done.get(start_batch, done)
-            origin = completed.cycle
-            if self.case.get("nominal_origin"):
-                origin = min(origin, self.nominal_end(completed.count))
-            nominal = self.case.get("nominal_period", self.fe_period or self.period)
-            deadline = origin + (plan.clus_w + 8) * plan.decim * nominal + slack
+            ordinal = self.last_end(due)
+            # The bound runs in samples of the tier the cluster waited on
+            _, deadline = self.trigger_deadline(fire, done, plan)
             bound = deadline - ends[ordinal]
             if bound <= 0:
                 self.warnings.append(f"trigger due at cycle {due} misses the bound ({bound})")
             lines.append((ordinal + self.ordinal_offset, bound))
+        return lines
+
+    def record_bound_lines(self):
+        """Per record, the tier that sets the trigger bound, the input spectrum it counts from and the
+        cycles it allows after that spectrum's last beat, or None for a storm record."""
+        fires = {id(fire): (fire, done, plan) for fire, done, plan in self.result.triggers}
+        lines = []
+        for record in self.result.records:
+            if record.storm:
+                lines.append(None)
+                continue
+            if id(record.fire) not in fires:
+                raise ValueError(f"record at count {record.count:#x} has no trigger in the model")
+            fire, done, plan = fires[id(record.fire)]
+            origin, deadline = self.trigger_deadline(fire, done, plan)
+            ordinal = self.last_end(origin)
+            lines.append((fire.tier, ordinal + self.ordinal_offset, deadline - self.ends[ordinal]))
         return lines
 
     def nominal_end(self, count):
@@ -546,6 +699,7 @@ class CaseBuilder:
             "name": self.name,
             "nchan": self.nchan,
             "ndm_max": self.ndm_max,
+            "tiers": self.tiers,
             "variant": self.variant,
             "period": self.period,
             "drain": self.drain,
@@ -590,6 +744,9 @@ class CaseBuilder:
         with open(out / "triggers.txt", "w") as fh:
             for ordinal, bound in self.trigger_lines():
                 fh.write(f"{ordinal} {bound}\n")
+        with open(out / "record_bounds.txt", "w") as fh:
+            for line in self.record_bound_lines():
+                fh.write("-\n" if line is None else " ".join(str(word) for word in line) + "\n")
         with open(out / "counters.txt", "w") as fh:
             ranges = getattr(self, "counter_ranges", {})
             for index in sorted(result.counters):

@@ -11,10 +11,12 @@ from .packet import FILL_WAIT, PacketFrontEnd, split_frames
 from . import params as P
 from .params import CAND_FIFO_DEPTH, CNT, CNT_UNPREDICTED, DEPTH, Counters, Registers
 from .rfi import Excision
+from .scr import Scrunch
 
 # Cycles from the spectrum that completes a batch to the end of its sweep,
 # used only to place record releases against a sink stall.
 FRONT_LATENCY = 2
+DM_ROW_CYCLES = 16  # engine cycles per trial of a sweep
 
 
 @dataclass
@@ -49,6 +51,7 @@ class Search:
         self.counters = counters
         self.norm = Normalizer(nchan, counters, gate=gate)
         self.rfi = Excision(nchan, counters)
+        self.scr = Scrunch(nchan)
         self.dd = Dedisperser(nchan, rng, depth=DEPTH // beams, upward=beams > 1)
         self.det = Detector(ndm_max // beams, counters, rng)
         self.clus = Clusterer(counters, shared=shared, beam=beam)
@@ -59,6 +62,13 @@ class Search:
         self.triggers = []
         self.sweep_cycles = 0
         self.batch_done = {}  # batch time to the front-end spectrum that completed it
+        self.tier_batch_done = {}  # (tier, batch time) to the same, for every tier
+
+    def tier_sweep_cycles(self, plan, tier):
+        """Cycles of one sweep: the whole row count with one tier, the tier's own trials with several."""
+        if getattr(plan, "tiers", 1) == 1:
+            return self.sweep_cycles
+        return self.sweep_cycles - DM_ROW_CYCLES * self.det.history.shape[0] + DM_ROW_CYCLES * plan.tier[tier].ndm
 
     def active_plan(self):
         return self.state.active
@@ -78,10 +88,13 @@ class Search:
         if sample is None:
             return
         sample = self.rfi.push(sample, sample.plan)
-        sweep = self.dd.push(sample, sample.plan, spectrum)
-        if sweep is None:
-            return
-        plan = sample.plan
+        for tier_sample in self.scr.push(sample):
+            sweep = self.dd.push(tier_sample, tier_sample.plan, spectrum)
+            if sweep is not None:
+                self.detect(sweep, tier_sample.plan)
+
+    def detect(self, sweep, plan):
+        """Detection and clustering of one sweep."""
         self.counters.add("DD_SWEEPS")
         hits, blanked = self.det.sweep(sweep, plan)
         if self.keep_hits:
@@ -101,9 +114,11 @@ class Search:
                 self.state.busy_epoch = None
 
         done = sweep.batch.sources[-1]
-        self.batch_done[sweep.batch.t] = done
+        if sweep.batch.tier == 0:
+            self.batch_done[sweep.batch.t] = done
+        self.tier_batch_done[(sweep.batch.tier, sweep.batch.t)] = done
         start = max(done.cycle + FRONT_LATENCY, self.state.sweep_end)
-        self.state.sweep_end = start + self.sweep_cycles
+        self.state.sweep_end = start + self.tier_sweep_cycles(plan, sweep.batch.tier)
         for record in released:
             self.sink.offer(record, self.state.sweep_end, self.counters, clus)
         for fire in clus.fires[fires:]:
@@ -141,12 +156,12 @@ class Sink:
         self.records.append(record)
 
 
-def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream"):
+def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream", tiers=1):
     """Run a whole case; regops are RegOp and beats are (idle, tlast, tuser, tdata)
     spectrum beats, or (idle, tlast, tuser, tkeep, tdata) frame beats for the packet variant.
     """
     counters = Counters()
-    regs = Registers(nchan, ndm_max)
+    regs = Registers(nchan, ndm_max, tiers=tiers)
     sink = Sink(stall)
     search = Search(nchan, ndm_max, counters, seed=seed, keep_hits=keep_hits, sink=sink)
     search.sweep_cycles = 32 + 3 + 16 * ndm_max
@@ -212,6 +227,7 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
     result.hits = search.hits
     result.triggers = search.triggers
     result.batch_done = search.batch_done
+    result.tier_batch_done = search.tier_batch_done
     result.front_end = fe
     result.dead = search.norm.dead.copy()
     result.sk_flag = search.rfi.sk_flag.copy()

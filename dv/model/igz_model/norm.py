@@ -21,6 +21,7 @@ class Sample:
     power: np.ndarray  # int64 decimated power per channel
     plan: object = None  # plan the sample is processed under
     dead: np.ndarray = None  # dead channels after the previous sample
+    tier: int = 0  # t counts samples of this tier
 
 
 def rsqrt_table():
@@ -147,9 +148,18 @@ class Normalizer:
         self.j = 0
         self.restart_batch = True
 
+    def switch_step(self):
+        """Sample times at which the pending plan may take over.
+
+        A plan with tiers switches only where no batch of its largest tier or
+        of the old plan's would be cut.
+        """
+        tiers = max(getattr(self.gate.pending, "tiers", 1), getattr(self.plan, "tiers", 1) if self.plan else 1)
+        return 4 << (tiers - 1)
+
     def _start_group(self, spectrum):
         restart = bool(spectrum.resync)
-        if self.gate.pending is not None and self.t % 4 == 0:
+        if self.gate.pending is not None and self.t % self.switch_step() == 0:
             old = self.plan
             self.plan = self.gate.switch(self)
             if old is None or old.decim != self.plan.decim:

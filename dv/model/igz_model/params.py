@@ -25,8 +25,14 @@ BUILDS = {
     "full4": (256, 1024),
     "layout4": (64, 256),
     "test4": (32, 128),
+    "fullt": (256, 1024),
+    "layoutt": (64, 256),
+    "testt": (32, 64),
 }
 BEAMS_OF_BUILD = {"full4": 4, "layout4": 4, "test4": 4}
+TIERS_OF_BUILD = {"fullt": 4, "layoutt": 4, "testt": 4}
+TIERS_LIMIT = 4
+REGION_SIZES = (256, 512, 1024, 2048)
 BEAM_SHIFT = 48  # beam index above the counter in the stream tuser
 INPUT_SLOTS = 2  # stream spectrum slots per beam at four beams
 STAGE_SLOTS = 4  # staging slots (batches) per beam
@@ -66,6 +72,14 @@ REG_CNT_BASE = 0x100
 REG_BEAM_CNT_BASE = 0x200
 BEAM_CNT_STRIDE = 0x80
 REG_COEF_BASE = 0x400
+REG_TIER_BASE = 0x800
+REG_PLAN_TIERS = 0x800
+TIER_STRIDE = 16
+TIER_NDM = 0
+TIER_DM0 = 4
+TIER_REGION = 8
+TIER_MAX_DELAY = 12  # read only
+BUILD_TIERS_LSB = 14
 
 ID_VALUE = 0x49475A46
 
@@ -103,6 +117,19 @@ PLAN_FIELD_MASK = {
     REG_PLAN_STORM: 0x00FF_FFFF,
 }
 
+# Tier block, TIERS = 4 only. Tier 0's NDM and DM0 are PLAN_NDM and PLAN_DM0.
+def _tier_block():
+    reset = {REG_PLAN_TIERS: 1, REG_TIER_BASE + TIER_REGION: DEPTH}
+    masks = {REG_PLAN_TIERS: 0x7, REG_TIER_BASE + TIER_REGION: 0xFFF}
+    for k in range(1, TIERS_LIMIT):
+        base = REG_TIER_BASE + TIER_STRIDE * k
+        reset.update({base + TIER_NDM: 0, base + TIER_DM0: 0, base + TIER_REGION: 0})
+        masks.update({base + TIER_NDM: 0x7FF, base + TIER_DM0: 0xFFFF, base + TIER_REGION: 0xFFF})
+    return reset, masks
+
+
+TIER_RESET, TIER_FIELD_MASK = _tier_block()
+
 # PLAN REFUSAL CAUSES
 CAUSE_NONE = 0
 CAUSE_DELAY = 1
@@ -112,6 +139,9 @@ CAUSE_SK = 4
 CAUSE_NORM = 5
 CAUSE_WINDOW = 6
 CAUSE_RATE = 7
+CAUSE_ROWS = 8
+CAUSE_REGION = 9
+CAUSE_TIERS = 10
 
 # COUNTERS
 CNT = {
@@ -250,6 +280,25 @@ class Plan:
     coef: np.ndarray  # int64 per channel, 8.16
     max_delay: int = 0
     epoch: int = 0
+    tiers: int = 1
+    tier: list = None  # TierPlan of every planned tier, filled by validation
+
+
+@dataclass
+class TierPlan:
+    ndm: int
+    dm0: int
+    region: int
+    max_delay: int = 0
+    row_base: int = 0
+    word_base: int = 0
+
+
+def tier_plans(plan):
+    """The plan's tiers, one tier of the whole delay line for a plan without them."""
+    if getattr(plan, "tier", None):
+        return plan.tier
+    return [TierPlan(getattr(plan, "ndm", 0), getattr(plan, "dm0", 0), DEPTH, getattr(plan, "max_delay", 0))]
 
 
 def delay_of(coef, trial):
@@ -257,9 +306,10 @@ def delay_of(coef, trial):
     return (np.asarray(coef, dtype=np.int64) * int(trial) + (1 << 15)) >> 16
 
 
-def delay_table(plan):
-    """Delays [ndm, nchan] of the plan's trials dm0 .. dm0+ndm-1."""
-    trials = plan.dm0 + np.arange(plan.ndm, dtype=np.int64)
+def delay_table(plan, tier=0):
+    """Delays [ndm, nchan] of a tier's trials dm0 .. dm0+ndm-1, in its samples."""
+    own = tier_plans(plan)[tier]
+    trials = own.dm0 + np.arange(own.ndm, dtype=np.int64)
     return (plan.coef[None, :] * trials[:, None] + (1 << 15)) >> 16
 
 
@@ -272,12 +322,18 @@ def max_delay(coef, dm0, ndm):
 class Registers:
     """Shadow plan, front-end settings and plan validation."""
 
-    def __init__(self, nchan, ndm_max, beams=1):
+    def __init__(self, nchan, ndm_max, beams=1, tiers=1):
         self.nchan = nchan
         self.ndm_max = ndm_max
         self.beams = beams
+        self.tiers = tiers
         self.beam_sel = 0
         self.shadow = dict(PLAN_RESET)
+        self.tier_masks = {}
+        if tiers > 1:
+            self.shadow.update(TIER_RESET)
+            self.tier_masks = dict(TIER_FIELD_MASK)
+        self.tier_max_delay = [0] * TIERS_LIMIT
         self.mask_words = [0] * 8
         self.coef = np.zeros(nchan, dtype=np.int64)
         self.fe = FrontEndConfig()
@@ -291,6 +347,8 @@ class Registers:
         data &= 0xFFFFFFFF
         if addr in PLAN_FIELD_MASK:
             self.shadow[addr] = data & PLAN_FIELD_MASK[addr]
+        elif addr in self.tier_masks:
+            self.shadow[addr] = data & self.tier_masks[addr]
         elif REG_MASK_BASE <= addr < REG_MASK_BASE + 32:
             self.mask_words[(addr - REG_MASK_BASE) >> 2] = data
         elif REG_COEF_BASE <= addr < REG_COEF_BASE + 1024:
@@ -319,7 +377,7 @@ class Registers:
 
     def is_plan_address(self, addr, data):
         """True for a write that BUSY refuses: the shadow plan, COEF, MASK or an APPLY."""
-        if addr in PLAN_FIELD_MASK:
+        if addr in PLAN_FIELD_MASK or addr in self.tier_masks:
             return True
         if REG_MASK_BASE <= addr < REG_MASK_BASE + 32 or REG_COEF_BASE <= addr < REG_COEF_BASE + 1024:
             return True
@@ -359,17 +417,47 @@ class Registers:
             storm_batches=(reg[REG_PLAN_STORM] >> 16) & 0xFF,
             mask=self.mask_array(),
             coef=self.coef.copy(),
+            tiers=reg[REG_PLAN_TIERS] & 7 if self.tiers > 1 else 1,
         )
+
+    def tier_fields(self, plan):
+        """NDM, DM0 and region of every tier the build has, as the shadow plan holds them."""
+        reg = self.shadow
+        if self.tiers == 1:
+            return [TierPlan(plan.ndm, plan.dm0, DEPTH // self.beams)]
+        out = [TierPlan(plan.ndm, plan.dm0, reg[REG_TIER_BASE + TIER_REGION])]
+        for k in range(1, self.tiers):
+            base = REG_TIER_BASE + TIER_STRIDE * k
+            out.append(TierPlan(reg[base + TIER_NDM], reg[base + TIER_DM0], reg[base + TIER_REGION]))
+        return out
 
     def validate(self, counters):
         plan = self.decode()
-        plan.max_delay = max_delay(plan.coef, plan.dm0, plan.ndm)
+        fields = self.tier_fields(plan)
+        planned = fields[: max(1, min(plan.tiers, self.tiers))]
+        row = 0
+        word = 0
+        for own in planned:
+            own.max_delay = max_delay(plan.coef, own.dm0, own.ndm)
+            own.row_base = row
+            own.word_base = word
+            row += own.ndm
+            word += own.region // LANES
+        plan.max_delay = planned[0].max_delay
         self.max_delay = min(0xFFFF, plan.max_delay)
+        self.tier_max_delay = [min(0xFFFF, own.max_delay) for own in planned]
+        self.tier_max_delay += [0] * (TIERS_LIMIT - len(planned))
         cause = CAUSE_NONE
         if not 1 <= plan.decim <= DECIM_MAX:
             cause = CAUSE_DECIM
-        elif plan.ndm % 16 or not 16 <= plan.ndm <= self.ndm_max // self.beams:
+        elif not 1 <= plan.tiers <= self.tiers:
+            cause = CAUSE_TIERS
+        elif any(own.ndm % 16 or not 16 <= own.ndm <= self.ndm_max // self.beams for own in planned):
             cause = CAUSE_NDM
+        elif sum(own.ndm for own in planned) > self.ndm_max // self.beams:
+            cause = CAUSE_ROWS
+        elif any(own.region not in REGION_SIZES for own in planned) or sum(own.region for own in planned) > DEPTH:
+            cause = CAUSE_REGION
         elif not 1 <= plan.norm_shift <= 12:
             cause = CAUSE_NORM
         elif not 4 <= plan.sk_log2m <= 8 or plan.sk_lo > plan.sk_hi:
@@ -378,7 +466,7 @@ class Registers:
             cause = CAUSE_WINDOW
         elif not SNR_RATE_MIN <= plan.snr_rate <= SNR_RATE_MAX:
             cause = CAUSE_RATE
-        elif plan.max_delay + DELAY_MARGIN > DEPTH // self.beams:
+        elif any(own.max_delay + DELAY_MARGIN > own.region for own in planned):
             cause = CAUSE_DELAY
         self.status_cause = cause
         self.status_plan_err = int(cause != CAUSE_NONE)
@@ -386,4 +474,13 @@ class Registers:
             counters.add("PLAN_REFUSED")
             return None
         self.epoch ^= 1
-        return replace(plan, epoch=self.epoch)
+        return replace(plan, epoch=self.epoch, tier=planned)
+
+    def read_tier(self, addr):
+        """A word of the tier block at TIERS = 4, or None for another address."""
+        if self.tiers == 1 or not REG_TIER_BASE <= addr < REG_TIER_BASE + TIER_STRIDE * TIERS_LIMIT:
+            return None
+        k, offset = divmod(addr - REG_TIER_BASE, TIER_STRIDE)
+        if offset == TIER_MAX_DELAY:
+            return self.tier_max_delay[k]
+        return self.shadow.get(addr, 0)
