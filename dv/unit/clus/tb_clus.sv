@@ -39,6 +39,18 @@ module tb_clus;
       .errors(beams_errors)
   );
 
+  // Tiered cases on a TIERS = 4 unit of their own, run last
+  logic tiers_start;
+  logic tiers_done;
+  int   tiers_errors;
+
+  clus_tiers_bench u_tiers (
+      .clk   (clk),
+      .start (tiers_start),
+      .done  (tiers_done),
+      .errors(tiers_errors)
+  );
+
   // ==========================================================================
   // CLOCK AND WATCHDOG
   // ==========================================================================
@@ -397,6 +409,7 @@ module tb_clus;
     ref_model[0] = new();
     errors = 0;
     beams_start = 1'b0;
+    tiers_start = 1'b0;
     epoch = 0;
     next_t = 32'hFFFF_FF00;  // the run crosses the time wrap
     gap_min = 8;
@@ -432,6 +445,10 @@ module tb_clus;
     beams_start = 1'b1;
     wait (beams_done);
     errors += beams_errors;
+
+    tiers_start = 1'b1;
+    wait (tiers_done);
+    errors += tiers_errors;
 
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);

@@ -53,7 +53,8 @@ dd_beat_t                         dd;
 
 igz_dbuf #(
     .NCHAN(NCHAN),
-    .BEAMS(BEAMS)
+    .BEAMS(BEAMS),
+    .TIERS(TIERS)
 ) u_dbuf (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
@@ -70,6 +71,7 @@ igz_dbuf #(
     .o_win_valid  (win_valid),
     .o_win        (win),
     .o_win_side   (win_side),
+    .i_plan       (plan),
     .o_stall      (stall),
     .o_slot_free  (slot_free)
 );
@@ -77,7 +79,8 @@ igz_dbuf #(
 igz_dly #(
     .NCHAN  (NCHAN),
     .NDM_MAX(NDM_MAX),
-    .BEAMS  (BEAMS)
+    .BEAMS  (BEAMS),
+    .TIERS  (TIERS)
 ) u_dly (
     .i_clk         (clk),
     .i_rst_n       (rst_n),
@@ -100,7 +103,8 @@ igz_dly #(
 
 igz_sum #(
     .NCHAN(NCHAN),
-    .BEAMS(BEAMS)
+    .BEAMS(BEAMS),
+    .TIERS(TIERS)
 ) u_sum (
     .i_clk       (clk),
     .i_rst_n     (rst_n),
@@ -119,6 +123,11 @@ int unsigned plan_ndm [MAX_PLANS];
 int unsigned plan_dm0 [MAX_PLANS];
 int unsigned plan_coef[MAX_PLANS][NCHAN];
 int          plan_max [MAX_PLANS];
+int unsigned plan_tiers[MAX_PLANS];
+int unsigned tier_ndm [MAX_PLANS][TIERS_LIMIT];  // tier 0 repeats plan_ndm and plan_dm0
+int unsigned tier_dm0 [MAX_PLANS][TIERS_LIMIT];
+int unsigned tier_region[MAX_PLANS][TIERS_LIMIT];
+int          tier_max [MAX_PLANS][TIERS_LIMIT];
 int          plan_count = 0;
 int          shadow_plan = -1;  // plan shown on i_plan and the COEF port
 coef_t       coef_p1;
@@ -128,11 +137,28 @@ always @(posedge clk) begin
   coef_rd_data <= coef_p1;
 end
 
+// Tier fields as the registers form them: regions and rows in tier order
 always_comb begin
+  int unsigned words;
+  int unsigned rows;
   plan = '0;
   if (shadow_plan >= 0) begin
-    plan.ndm = NDM_W'(plan_ndm[shadow_plan]);
-    plan.dm0 = DM0_W'(plan_dm0[shadow_plan]);
+    plan.ndm       = NDM_W'(plan_ndm[shadow_plan]);
+    plan.dm0       = DM0_W'(plan_dm0[shadow_plan]);
+    plan.max_delay = DELAY_W'(plan_max[shadow_plan]);
+    plan.tiers     = TIERS_W'(plan_tiers[shadow_plan]);
+    words = 0;
+    rows  = 0;
+    for (int k = 0; k < int'(plan_tiers[shadow_plan]); k++) begin
+      plan.tier[k].ndm       = NDM_W'(tier_ndm[shadow_plan][k]);
+      plan.tier[k].dm0       = DM0_W'(tier_dm0[shadow_plan][k]);
+      plan.tier[k].region    = TIER_REGION_W'(tier_region[shadow_plan][k]);
+      plan.tier[k].max_delay = DELAY_W'(tier_max[shadow_plan][k]);
+      plan.tier[k].row_base  = NDM_W'(rows);
+      plan.tier[k].word_base = WORD_W'(words);
+      words += tier_region[shadow_plan][k] / SAMP_PER_WORD;
+      rows  += tier_ndm[shadow_plan][k];
+    end
   end
 end
 
@@ -170,6 +196,11 @@ function automatic int new_plan(int ndm, int dm0, int limit, bit exact);
     plan_coef[p][$urandom_range(NCHAN-2, 0)] = int'(((longint'(limit) << 16) - 32768 + last - 1) / last);
   end
   plan_max[p] = max_delay_of(p);
+  plan_tiers[p] = 1;
+  tier_ndm[p][0] = plan_ndm[p];
+  tier_dm0[p][0] = plan_dm0[p];
+  tier_region[p][0] = DEPTH;
+  tier_max[p][0] = plan_max[p];
   if (plan_max[p] + DELAY_MARGIN > REGION_DEPTH) $fatal(1, "%s: plan %0d refused by the rule", BENCH, p);
   if (exact && plan_max[p] != limit) $fatal(1, "%s: plan %0d misses delay %0d", BENCH, p, limit);
   return p;
@@ -188,6 +219,7 @@ task automatic drive_sample(byte value, int c, logic epoch, int b, count_t count
   samp.restart <= 1'($urandom_range(31, 0) == 0);
   samp.epoch   <= epoch;
   samp.beam    <= beam_t'(b);
+  samp.tier    <= '0;
   samp.count   <= count;
   samp.t       <= t;
 endtask

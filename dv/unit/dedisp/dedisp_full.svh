@@ -51,6 +51,7 @@ igz_dbuf #(
     .o_win_valid  (f_win_valid),
     .o_win        (f_win),
     .o_win_side   (f_win_side),
+    .i_plan       (f_plan),
     .o_stall      (f_stall),
     .o_slot_free  (f_slot_free)
 );
@@ -213,6 +214,7 @@ always @(posedge clk) begin
       f_samp.restart <= 1'b0;
       f_samp.epoch   <= 1'b1;
       f_samp.beam    <= beam_t'(f_beam);
+      f_samp.tier    <= '0;
       f_samp.count   <= count_t'(f_t[f_beam]);
       f_samp.t       <= f_t[f_beam];
     end

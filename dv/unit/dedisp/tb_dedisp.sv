@@ -5,6 +5,7 @@ module tb_dedisp;
   localparam int unsigned NCHAN = TEST_NCHAN;
   localparam int unsigned NDM_MAX = TEST_NDM;
   localparam int unsigned BEAMS = 1;
+  localparam int unsigned TIERS = 1;
   localparam int unsigned NENG = NCHAN / CHAN_PER_BANK;
   localparam int unsigned CPS = (NENG < 4) ? NCHAN : 4 * CHAN_PER_BANK;
   localparam int unsigned REGION_DEPTH = DEPTH;
@@ -28,6 +29,8 @@ module tb_dedisp;
   // ==========================================================================
   bit four_done;
   int four_errors;
+  bit tiers_done;  // the tiered bench sits at the end, so the seeds above stay
+  int tiers_errors;
 
   tb_dedisp4 u_four (
       .o_done  (four_done),
@@ -459,9 +462,19 @@ module tb_dedisp;
     if (sweeps_down < 3 || sweeps_up < 3) fail("too few sweeps each way");
     wait (four_done);
     errors += four_errors;
+    wait (tiers_done);
+    errors += tiers_errors;
     if (errors != 0) $fatal(1, "tb_dedisp: %0d errors", errors);
     $display("PASS");
     $finish;
   end
+
+  // ==========================================================================
+  // TIERED BUILD, RUN ALONGSIDE
+  // ==========================================================================
+  tb_dedispt u_tiers (
+      .o_done  (tiers_done),
+      .o_errors(tiers_errors)
+  );
 
 endmodule

@@ -9,6 +9,7 @@ module tb_dedisp4 (
   localparam int unsigned NCHAN = TEST_NCHAN;
   localparam int unsigned NDM_MAX = TEST4_NDM;
   localparam int unsigned BEAMS = 4;
+  localparam int unsigned TIERS = 1;
   localparam int unsigned NENG = NCHAN / CHAN_PER_BANK;
   localparam int unsigned CPS = (NENG < 4) ? NCHAN : 4 * CHAN_PER_BANK;
   localparam int unsigned REGION_DEPTH = DEPTH / BEAMS;
@@ -113,6 +114,7 @@ module tb_dedisp4 (
       build_tags[b].fill[k]  = samp.fill;
       build_tags[b].epoch    = samp.epoch;
       build_tags[b].beam     = beam_t'(b);
+      build_tags[b].tier     = '0;
       build_plan[b]          = src_plan;
       if (k == 0) begin
         build_tags[b].t       = samp.t;

@@ -10,4 +10,5 @@ dv/tb/igz_tb_axil_master.sv
 +incdir+dv/unit/regs
 dv/unit/regs/tb_regs_env.sv
 dv/unit/regs/tb_regs_beams.sv
+dv/unit/regs/tb_regs_tiers.sv
 dv/unit/regs/tb_regs.sv

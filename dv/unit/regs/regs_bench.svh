@@ -38,6 +38,7 @@ localparam logic [11:0] A_SKFLAG = 12'h0E0;
 localparam logic [11:0] A_CNT = 12'h100;
 localparam logic [11:0] A_BEAM_CNT = 12'h200;
 localparam logic [11:0] A_COEF = 12'h400;
+localparam logic [11:0] A_PLAN_TIERS = 12'h800;  // TIERS > 1 only, as the rest of the tier block
 
 // A legal plan's words after NDM and DM0: the reset values
 localparam int unsigned NPLAN_WORDS = 8;
@@ -92,12 +93,13 @@ rfi_ev_t                rfi_ev;
 dd_ev_t                 dd_ev;
 snr_ev_t                snr_ev;
 logic       [BEAMS-1:0] storm;
-logic       [BEAMS-1:0] blank;
+logic [BEAMS*TIERS-1:0] blank;
 
 igz_regs #(
     .NCHAN  (NCHAN),
     .NDM_MAX(NDM_MAX),
-    .BEAMS  (BEAMS)
+    .BEAMS  (BEAMS),
+    .TIERS  (TIERS)
 ) dut (
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
@@ -180,7 +182,8 @@ assign o_errors = errors;
 
 function automatic void fail(string msg);
   errors++;
-  $display("ERROR: [NCHAN=%0d BEAMS=%0d] %s: %s (cycle %0d)", NCHAN, BEAMS, test_name, msg, u_axil.cycle);
+  $display("ERROR: [NCHAN=%0d BEAMS=%0d TIERS=%0d] %s: %s (cycle %0d)", NCHAN, BEAMS, TIERS, test_name, msg,
+           u_axil.cycle);
 endfunction
 
 function automatic void check32(string what, logic [31:0] got, logic [31:0] exp);

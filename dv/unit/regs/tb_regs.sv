@@ -1,4 +1,4 @@
-// Register block testbench, run on the test, full and four-beam builds in turn.
+// Register block testbench, run on the test, full, four-beam and tiered builds in turn.
 module tb_regs;
 
   localparam int unsigned CYCLE_LIMIT = 400_000;
@@ -25,6 +25,12 @@ module tb_regs;
   int   errors_test;
   int   errors_full;
   int   errors_beams;
+  logic start_tiers_test;
+  logic start_tiers_full;
+  logic done_tiers_test;
+  logic done_tiers_full;
+  int   errors_tiers_test;
+  int   errors_tiers_full;
 
   tb_regs_env #(
       .NCHAN  (32),
@@ -51,6 +57,26 @@ module tb_regs;
       .i_start (start_beams),
       .o_done  (done_beams),
       .o_errors(errors_beams)
+  );
+
+  tb_regs_tiers #(
+      .NCHAN  (32),
+      .NDM_MAX(64)
+  ) u_tiers_test (
+      .i_clk   (clk),
+      .i_start (start_tiers_test),
+      .o_done  (done_tiers_test),
+      .o_errors(errors_tiers_test)
+  );
+
+  tb_regs_tiers #(
+      .NCHAN  (256),
+      .NDM_MAX(1024)
+  ) u_tiers_full (
+      .i_clk   (clk),
+      .i_start (start_tiers_full),
+      .o_done  (done_tiers_full),
+      .o_errors(errors_tiers_full)
   );
 
   // NARROW COUNTERS
@@ -145,6 +171,8 @@ module tb_regs;
     start_test  = 1'b0;
     start_full  = 1'b0;
     start_beams = 1'b0;
+    start_tiers_test = 1'b0;
+    start_tiers_full = 1'b0;
     repeat (2) @(posedge clk);
     start_test <= 1'b1;
     wait (done_test);
@@ -155,15 +183,22 @@ module tb_regs;
     start_beams <= 1'b1;
     wait (done_beams);
     @(posedge clk);
+    start_tiers_test <= 1'b1;
+    wait (done_tiers_test);
+    @(posedge clk);
+    start_tiers_full <= 1'b1;
+    wait (done_tiers_full);
+    @(posedge clk);
     narrow_counters();
-    if (errors_test + errors_full + errors_beams + cnt_errors == 0) begin
+    if (errors_test + errors_full + errors_beams + errors_tiers_test + errors_tiers_full +
+        cnt_errors == 0) begin
       $display("PASS");
       $finish;
     end else begin
       $fatal(
           1,
-          "tb_regs: errors in the test build %0d, full build %0d, four-beam build %0d, narrow counters %0d",
-          errors_test, errors_full, errors_beams, cnt_errors);
+          "tb_regs: errors in the test build %0d, full build %0d, four-beam build %0d, tiered test build %0d, tiered full build %0d, narrow counters %0d",
+          errors_test, errors_full, errors_beams, errors_tiers_test, errors_tiers_full, cnt_errors);
     end
   end
 

@@ -9,6 +9,7 @@ module tb_regs_beams
 );
 
   localparam int unsigned BEAMS = 4;
+  localparam int unsigned TIERS = 1;
   localparam int unsigned NCHAN = 32;
   localparam int unsigned NDM_MAX = TEST4_NDM;
 
@@ -130,10 +131,11 @@ module tb_regs_beams
     rd_check(A_IRQ_BEAM, 32'h0, "IRQ_BEAM after a write");
     rd_check(beam_cnt_addr(2, 5), 32'h0, "counter after a write");
 
-    // The words around the new ones still answer DECERR
-    for (int index = 0; index < 3; index++) begin
+    // The words around the new ones and the tier block still answer DECERR
+    for (int index = 0; index < 5; index++) begin
       logic [11:0] hole;
-      hole = (index == 0) ? 12'h024 : (index == 1) ? 12'h03C : 12'h800;
+      hole = (index == 0) ? 12'h024 : (index == 1) ? 12'h03C : (index == 2) ? 12'h800 :
+          (index == 3) ? 12'h808 : 12'h83C;
       rd_resp(hole, value, DECERR);
       wr(hole, 32'hFFFF_FFFF, DECERR);
     end

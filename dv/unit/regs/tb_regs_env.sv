@@ -12,6 +12,7 @@ module tb_regs_env
 );
 
   localparam int unsigned BEAMS = 1;
+  localparam int unsigned TIERS = 1;
 
   localparam int unsigned ST_BUSY = 0;
   localparam int unsigned ST_PENDING = 1;
@@ -517,7 +518,7 @@ module tb_regs_env
   endtask
 
   task automatic test_decode_errors();
-    logic [11:0] holes[14] = '{
+    logic [11:0] holes[19] = '{
         12'h01C,
         12'h020,
         12'h03C,
@@ -530,6 +531,11 @@ module tb_regs_env
         12'h204,
         12'h3FC,
         12'h800,
+        12'h804,
+        12'h808,
+        12'h80C,
+        12'h810,
+        12'h83C,
         12'hABC,
         12'hFFC
     };

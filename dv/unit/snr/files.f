@@ -11,4 +11,5 @@ rtl/igz_snr.sv
 dv/unit/snr/snr_ref_pkg.sv
 +incdir+dv/unit/snr
 dv/unit/snr/tb_snr_beams.sv
+dv/unit/snr/tb_snr_tiers.sv
 dv/unit/snr/tb_snr.sv

@@ -1,5 +1,6 @@
 localparam real NOISE_SIGMA = 26.94;  // sum of 8 uniform integers in -16..16
 localparam int GROUP_BITS = $clog2(NDM_MAX / DM_PER_GROUP);
+localparam int unsigned CONTEXTS = BEAMS * TIERS;  // beams or tiers, each with its own blanking
 
 // ==========================================================================
 // CLOCK, RESET AND UNITS
@@ -16,26 +17,29 @@ logic                  hit_valid;
 hit_t                  hit;
 logic                  batch_valid;
 batch_ev_t             batch;
-logic      [BEAMS-1:0] blank;
-snr_ev_t               ev;
+logic [CONTEXTS-1:0] blank;
+snr_ev_t             ev;
 
 always #5 clk = ~clk;
 
 igz_box #(
     .NDM_MAX(NDM_MAX),
-    .BEAMS  (BEAMS)
+    .BEAMS  (BEAMS),
+    .TIERS  (TIERS)
 ) u_box (
     .i_clk      (clk),
     .i_rst_n    (rst_n),
     .i_dd_valid (dd_valid),
     .i_dd       (dd),
+    .i_plan     (plan),
     .o_box_valid(box_valid),
     .o_box      (box)
 );
 
 igz_snr #(
     .NDM_MAX(NDM_MAX),
-    .BEAMS  (BEAMS)
+    .BEAMS  (BEAMS),
+    .TIERS  (TIERS)
 ) u_snr (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
@@ -62,9 +66,9 @@ int       out_checked = 0;
 int       hits_seen = 0;
 int       hit_events = 0;
 int       blank_events = 0;
-int       beam_hits                  [BEAMS];
-int       beam_blanked               [BEAMS];
-int       beam_live                  [BEAMS];
+int       beam_hits                  [CONTEXTS];
+int       beam_blanked               [CONTEXTS];
+int       beam_live                  [CONTEXTS];
 int       same_beam_back_to_back = 0;
 int       blank_while_other_live = 0;
 int       calib_count = 0;
@@ -96,8 +100,9 @@ always @(posedge clk) begin
         for (int k = 0; k < LANES; k++) begin
           for (int w = 0; w < WIDTHS; w++) begin
             if (longint'($signed(box.boxcar[k][w])) != exp_box.b[k][w]) begin
-              fail($sformatf("box beam %0d dm %0d lane %0d width %0d: got %0d expected %0d", box.tags.beam, box.dm,
-                             k, w, $signed(box.boxcar[k][w]), exp_box.b[k][w]));
+              fail($sformatf("box beam %0d tier %0d dm %0d lane %0d width %0d: got %0d expected %0d",
+                             box.tags.beam, box.tags.tier, box.dm, k, w, $signed(box.boxcar[k][w]),
+                             exp_box.b[k][w]));
             end
           end
         end
@@ -162,7 +167,7 @@ task automatic check_output();
                      hit.dm, hit.width, hit.snr, hit.count, hit.fill, hit.epoch, item.hit.beam, item.hit.t,
                      item.hit.dm, item.hit.width, item.hit.snr, item.hit.count, item.hit.fill, item.hit.epoch));
     end else begin
-      beam_hits[int'(hit.beam)]++;
+      beam_hits[context_of(hit.beam, hit.tier)]++;
       if (calib_on) calibrate();
     end
   end else if (!batch_valid) begin
@@ -171,12 +176,12 @@ task automatic check_output();
     if (batch.last != (item.kind == OUT_END)) fail("batch event: wrong last flag");
     if (batch.blanked != item.blanked) fail("batch event: wrong blanked flag");
     if (batch.tags !== item.tags) fail("batch event: wrong tags");
-    if (item.kind == OUT_START && BEAMS == 1) begin
+    if (item.kind == OUT_START && CONTEXTS == 1) begin
       if (blank != item.blanked) fail("o_blank disagrees with model");
     end else if (item.kind == OUT_START) begin
-      for (int b = 0; b < BEAMS; b++) begin
-        if (blank[b] != model.blank[b]) begin
-          fail($sformatf("o_blank[%0d] is %0b, model %0b", b, blank[b], model.blank[b]));
+      for (int b = 0; b < CONTEXTS; b++) begin
+        if (blank[b] != (model.blank[b] && model.planned[b])) begin
+          fail($sformatf("o_blank[%0d] is %0b, model %0b", b, blank[b], model.blank[b] && model.planned[b]));
         end
       end
       if (item.blanked && (blank != '1)) blank_while_other_live++;
@@ -184,11 +189,16 @@ task automatic check_output();
   end
 endtask
 
+// Beam or tier of a hit or batch, whichever the build has
+function automatic int context_of(beam_t beam, tier_t tier);
+  return (TIERS > 1) ? int'(tier) : int'(beam);
+endfunction
+
 // Hit S/N against the float S/N of its pulse
 task automatic calibrate();
   real ideal;
   real ratio;
-  ideal = pulse_snr(int'(hit.beam), int'(hit.dm), int'(hit.t), int'(hit.width));
+  ideal = pulse_snr(context_of(hit.beam, hit.tier), int'(hit.dm), int'(hit.t), int'(hit.width));
   if (ideal >= 10.0) begin
     ratio = (real'(hit.snr) / 256.0) / ideal;
     calib_count++;
@@ -202,7 +212,7 @@ endtask
 // STIMULUS
 // ==========================================================================
 typedef struct {
-  int beam;
+  int beam;  // or tier
   int t0;  // first sample of the pulse
   int width;
   int dm;
@@ -210,7 +220,9 @@ typedef struct {
 } pulse_t;
 pulse_t pulses[$];
 
-int batch_index[BEAMS];
+int batch_index[CONTEXTS];
+int tier_ndm[TIERS_LIMIT];  // trials of each tier in the plan
+int plan_tiers = 1;
 bit epoch = 1'b0;
 bit last_epoch = 1'b0;
 bit going_up = 1;
@@ -250,7 +262,7 @@ function automatic real pulse_snr(int beam, int dm, int t, int width_code);
   return signal / (NOISE_SIGMA * $sqrt(real'(samples)));
 endfunction
 
-task automatic drive_beat(int beam, int dm, bit first_dm, bit last_dm, tags_t tags);
+task automatic drive_beat(int ctx, int dm, bit first_dm, bit last_dm, tags_t tags);
   longint    samples[LANES];
   longint    b[LANES][WIDTHS];
   box_beat_t mbeat;
@@ -262,7 +274,7 @@ task automatic drive_beat(int beam, int dm, bit first_dm, bit last_dm, tags_t ta
   beat.last_dm = last_dm;
   beat.tags = tags;
   for (int k = 0; k < LANES; k++) begin
-    int value = noise() + pulse_at(beam, dm, int'(tags.t) + k);
+    int value = noise() + pulse_at(ctx, dm, int'(tags.t) + k);
     if ((dm % 16) * LANES + k < flood_values) value += flood_amp;
     if (value > 2047) value = 2047;
     if (value < -2048) value = -2048;
@@ -300,57 +312,59 @@ task automatic add_random_pulses(int beam, int count, int first_t, int batches);
     p.beam = beam;
     p.t0 = first_t + 4 * $urandom_range(batches - 1) + $urandom_range(3);
     p.width = 1 << $urandom_range(4);
-    p.dm = $urandom_range(ndm - 1);
+    p.dm = $urandom_range(((TIERS > 1) ? tier_ndm[beam] : ndm) - 1);
     p.amp = PULSE_AMP + $urandom_range(200) + 600 / p.width;
     pulses.push_back(p);
   end
 endtask
 
-// Every beam counts its own time, from its own origin
-function automatic time_t beam_time(int beam);
-  return time_t'(32'h1000_0000 * beam + 4 * batch_index[beam]);
+// Every beam or tier counts its own time, from its own origin
+function automatic time_t beam_time(int ctx);
+  return time_t'(32'h1000_0000 * ctx + 4 * batch_index[ctx]);
 endfunction
 
-// One sweep of a beam's batch; a reset can cut it abort_delay cycles after
-// beat abort_at. A single beam sweeps up and down in turn, four beams
-// always up.
-task automatic run_sweep(int beam = 0, bit restart_tag = 0, int abort_at = -1, int abort_delay = 0);
+// One sweep of a beam's or tier's batch; a reset can cut it abort_delay
+// cycles after beat abort_at. A plan of one beam and one tier sweeps up and
+// down in turn, four beams or tiers always up.
+task automatic run_sweep(int ctx = 0, bit restart_tag = 0, int abort_at = -1, int abort_delay = 0);
   tags_t tags;
   bit    plan_switch = (epoch != last_epoch);
+  int    trials = (TIERS > 1) ? tier_ndm[ctx] : ndm;
   last_epoch = epoch;
   tags = '0;
-  tags.beam = beam_t'(beam);
-  tags.t = beam_time(beam);
+  tags.beam = beam_t'((TIERS > 1) ? 0 : ctx);
+  tags.tier = tier_t'((TIERS > 1) ? ctx : 0);
+  tags.t = beam_time(ctx);
   for (int k = 0; k < LANES; k++) begin
-    tags.count[k] = count_t'(48'h10_0000_0000 * (beam + 1) + batch_index[beam] * 4 + k);
+    tags.count[k] = count_t'(48'h10_0000_0000 * (ctx + 1) + batch_index[ctx] * 4 + k);
     tags.fill[k]  = ($urandom_range(9) == 0);
   end
   tags.epoch   = epoch;
   tags.restart = restart_tag;
-  if (beam == last_beam) same_beam_back_to_back++;
-  last_beam = beam;
-  for (int i = 0; i < ndm; i++) begin
-    int dm = going_up ? i : ndm - 1 - i;
+  if (ctx == last_beam) same_beam_back_to_back++;
+  last_beam = ctx;
+  for (int i = 0; i < trials; i++) begin
+    int dm = going_up ? i : trials - 1 - i;
     int spacing = ($urandom_range(7) == 0) ? 16 + $urandom_range(12) : 16;
-    drive_beat(beam, dm, i == 0, i == ndm - 1, tags);
+    drive_beat(ctx, dm, i == 0, i == trials - 1, tags);
     if (i == abort_at) begin
       repeat (abort_delay) @(posedge clk);
       apply_reset($urandom_range(RESET_CYCLES_MAX));
-      batch_index[beam]++;
+      batch_index[ctx]++;
       return;
     end
-    if (i != ndm - 1) repeat (spacing - 1) @(posedge clk);
+    if (i != trials - 1) repeat (spacing - 1) @(posedge clk);
   end
-  batch_index[beam]++;
-  if (BEAMS == 1) going_up = !going_up;
-  if (model.sweep_blanked) beam_blanked[beam]++;
-  else beam_live[beam]++;
+  batch_index[ctx]++;
+  if (BEAMS == 1 && plan_tiers == 1) going_up = !going_up;
+  if (model.sweep_blanked) beam_blanked[ctx]++;
+  else beam_live[ctx]++;
 
   // The sweep start waits for the last beat to reach snr and for o_ready
   repeat (15) @(posedge clk);
   while (!ready) @(posedge clk);
   check_group_state();
-  if (BEAMS == 1 && plan_switch) check_plan_restart();
+  if (CONTEXTS == 1 && plan_switch) check_plan_restart();
   repeat ($urandom_range(gap_max)) @(posedge clk);
 endtask
 
@@ -365,8 +379,22 @@ task automatic apply_reset(int cycles);
   rst_n <= 1'b1;
 endtask
 
-// Ages and held runs of every group after every sweep
+// Ages and held runs of every group after every sweep. With tiers every
+// group of the RAM is compared, so a restart that clears another tier's
+// groups is seen.
 task automatic check_group_state();
+  if (TIERS > 1) begin
+    for (int index = 0; index < NDM_MAX / DM_PER_GROUP; index++) begin
+      int age_rtl = int'(u_snr.u_stats.group_age_r[index]);
+      int run_rtl = int'(u_snr.u_stats.group_run_r[index]);
+      if (age_rtl != model.age[index] || run_rtl != model.run[index]) begin
+        fail($sformatf("group %0d: age %0d run %0d, expected %0d %0d", index, age_rtl, run_rtl,
+                       model.age[index], model.run[index]));
+      end
+      state_checked++;
+    end
+    return;
+  end
   for (int beam = 0; beam < BEAMS; beam++) begin
     for (int g = 0; g < ndm / DM_PER_GROUP; g++) begin
       int index = beam * BEAM_NGROUP + g;
@@ -399,7 +427,20 @@ task automatic set_plan(int thr, int warm, int floor_dev, int max_delay, int new
   plan.snr_floor = 16'(floor_dev);
   plan.max_delay = delay_t'(max_delay);
   plan.ndm       = NDM_W'(new_ndm);
+  plan.tiers     = TIERS_W'(1);
+  plan.tier      = '0;
+  plan.tier[0]   = '{
+      ndm: NDM_W'(new_ndm),
+      dm0: '0,
+      region: TIER_REGION_W'(2048),
+      max_delay: delay_t'(max_delay),
+      row_base: '0,
+      word_base: '0
+  };
   ndm            = new_ndm;
+  plan_tiers     = 1;
+  tier_ndm       = '{default: 0};
+  tier_ndm[0]    = new_ndm;
 endtask
 
 // Outputs and beats owed at the end, and the event counts against the model

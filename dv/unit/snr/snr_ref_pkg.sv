@@ -46,13 +46,20 @@ package snr_ref_pkg;
     bit     known;
   } entry_t;
 
-  // Rows and groups of beam b sit in block b of the history and the stats
+  // Rows and groups of beam b sit in block b of the history and the stats.
+  // With tiers, tier k's trial d sits at row row_base_k + d of the plan in
+  // force when the batch's epoch began.
   class snr_model;
     int ndm_max;
     int ngroup;
     int beams;
+    int tiers;
+    int contexts;
     int beam_ndm;
     int beam_ngroup;
+    int tier_row_base[TIERS_LIMIT];
+    int tier_ndm[TIERS_LIMIT];
+    longint tier_max_delay[TIERS_LIMIT];
 
     // Boxcar history, oldest first, with a flag for contents the model cannot know
     longint hist[][HIST];
@@ -82,7 +89,7 @@ package snr_ref_pkg;
     bit acc_known;
     int pos;
 
-    // Plan and blanking, the phase of each beam
+    // Plan and blanking, the phase of each beam or tier
     bit started;
     bit epoch;
     bit due[];
@@ -90,6 +97,7 @@ package snr_ref_pkg;
     int warm_left[];
     longint restart_t[];
     bit blank[];
+    bit planned[];
     longint thr;
     int warm;
     longint floor_dev;
@@ -117,17 +125,20 @@ package snr_ref_pkg;
     int held_below_cap;
     int max_rate_seen;
 
-    function new(int ndm_max, int beams = 1);
+    function new(int ndm_max, int beams = 1, int tiers = 1);
       this.ndm_max = ndm_max;
       this.beams = beams;
+      this.tiers = tiers;
+      contexts = beams * tiers;
       ngroup = ndm_max / 16;
       beam_ndm = ndm_max / beams;
       beam_ngroup = ngroup / beams;
-      due = new[beams];
-      phase = new[beams];
-      warm_left = new[beams];
-      restart_t = new[beams];
-      blank = new[beams];
+      due = new[contexts];
+      phase = new[contexts];
+      warm_left = new[contexts];
+      restart_t = new[contexts];
+      blank = new[contexts];
+      planned = new[contexts];
       hist = new[ndm_max];
       hist_known = new[ndm_max];
       mean_x = new[ngroup];
@@ -152,11 +163,12 @@ package snr_ref_pkg;
       end
       started = 0;
       epoch   = 0;
-      for (int b = 0; b < beams; b++) begin
+      for (int b = 0; b < contexts; b++) begin
         due[b] = 1;
         phase[b] = STALE;
         warm_left[b] = 0;
         blank[b] = 1;
+        planned[b] = (b == 0) || (tiers == 1);
       end
       pos = 0;
       sweep_blanked = 1;
@@ -279,51 +291,82 @@ package snr_ref_pkg;
                       output longint b[LANES][WIDTHS]);
       bit        known;
       tags_t     tags = in_beat.tags;
-      int        beam = int'(tags.beam);
+      int        ctx;  // beam or tier
       int        dm = int'(in_beat.dm);
-      int        row = beam * beam_ndm + dm;
-      int        g = beam * beam_ngroup + (dm >> 4);
+      int        row;
+      int        g;
+      int        group_first;
+      int        group_count;
+      longint    stale_len;
+      bit        new_epoch = in_beat.first_dm && (!started || (tags.epoch != epoch));
       out_item_t item;
-      bit        best_valid                         [LANES];
-      int        best_width                         [LANES];
-      longint    best_snr                           [LANES];
+      bit        best_valid                                                          [LANES];
+      int        best_width                                                          [LANES];
+      longint    best_snr                                                            [LANES];
+
+      // A plan switch restarts every beam or tier, each at its own next sweep
+      if (new_epoch) begin
+        thr       = plan.snr_thr;
+        warm      = plan.snr_warm;
+        floor_dev = longint'(plan.snr_floor) * 64;
+        rate      = plan.snr_rate;
+        max_delay = plan.max_delay;
+        for (int k = 0; k < TIERS_LIMIT; k++) begin
+          tier_row_base[k]  = int'(plan.tier[k].row_base);
+          tier_ndm[k]       = int'(plan.tier[k].ndm);
+          tier_max_delay[k] = plan.tier[k].max_delay;
+        end
+        for (int i = 0; i < contexts; i++) due[i] = 1;
+        // With tiers every bit rises at the switch, and unplanned tiers read low
+        if (tiers > 1) begin
+          for (int i = 0; i < contexts; i++) begin
+            blank[i]   = 1;
+            planned[i] = (i < int'(plan.tiers));
+          end
+        end
+      end
+
+      if (tiers > 1) begin
+        ctx         = int'(tags.tier);
+        row         = tier_row_base[ctx] + dm;
+        group_first = tier_row_base[ctx] / 16;
+        group_count = tier_ndm[ctx] / 16;
+        stale_len   = tier_max_delay[ctx] + 16;
+      end else begin
+        ctx         = int'(tags.beam);
+        row         = ctx * beam_ndm + dm;
+        group_first = ctx * beam_ngroup;
+        group_count = beam_ngroup;
+        stale_len   = max_delay + 16;
+      end
+      g = row >> 4;
 
       known = boxcars(row, samples, b);
 
       // Sweep start and blanking
       if (in_beat.first_dm) begin
-        // A plan switch restarts every beam, each at its own next sweep
-        bit new_epoch = !started || (tags.epoch != epoch);
         bit restart;
         bit clear = 0;
-        if (new_epoch) begin
-          thr       = plan.snr_thr;
-          warm      = plan.snr_warm;
-          floor_dev = longint'(plan.snr_floor) * 64;
-          rate      = plan.snr_rate;
-          max_delay = plan.max_delay;
-          for (int i = 0; i < beams; i++) due[i] = 1;
-        end
-        restart   = due[beam] || tags.restart;
-        due[beam] = 0;
-        started   = 1;
-        epoch     = tags.epoch;
+        restart  = due[ctx] || tags.restart;
+        due[ctx] = 0;
+        started  = 1;
+        epoch    = tags.epoch;
         if (restart) begin
-          restart_t[beam] = tags.t;
-          phase[beam]     = STALE;
-          clear           = 1;
-        end else if (phase[beam] == STALE &&
-                     ((tags.t - restart_t[beam]) & 32'hffff_ffff) >= max_delay + 16) begin
-          phase[beam]     = WARM;
-          warm_left[beam] = warm;
-          clear           = 1;
+          restart_t[ctx] = tags.t;
+          phase[ctx]     = STALE;
+          clear          = 1;
+        end else if (phase[ctx] == STALE &&
+                     ((tags.t - restart_t[ctx]) & 32'hffff_ffff) >= stale_len) begin
+          phase[ctx]     = WARM;
+          warm_left[ctx] = warm;
+          clear          = 1;
         end
-        if (phase[beam] == WARM && warm_left[beam] == 0) phase[beam] = LIVE;
-        sweep_blanked = (phase[beam] != LIVE);
-        blank[beam]   = sweep_blanked;
-        if (phase[beam] == WARM) warm_left[beam]--;
+        if (phase[ctx] == WARM && warm_left[ctx] == 0) phase[ctx] = LIVE;
+        sweep_blanked = (phase[ctx] != LIVE);
+        blank[ctx] = sweep_blanked;
+        if (phase[ctx] == WARM) warm_left[ctx]--;
         if (clear) begin
-          for (int i = beam * beam_ngroup; i < (beam + 1) * beam_ngroup; i++) begin
+          for (int i = group_first; i < group_first + group_count; i++) begin
             age[i] = 0;
             run[i] = 0;
           end
@@ -409,6 +452,7 @@ package snr_ref_pkg;
           item.hit.fill  = tags.fill[k];
           item.hit.epoch = tags.epoch;
           item.hit.beam  = tags.beam;
+          item.hit.tier  = tags.tier;
           out_q.push_back(item);
         end
       end

@@ -6,6 +6,7 @@ module tb_snr;
   localparam string BENCH = "tb_snr";
   parameter int unsigned NDM_MAX = TEST_NDM;
   localparam int unsigned BEAMS = 1;
+  localparam int unsigned TIERS = 1;
   localparam int unsigned BEAM_NGROUP = NDM_MAX / DM_PER_GROUP;
   localparam int CYCLE_LIMIT = 8_000_000;
   localparam int GAP_MAX = 40;
@@ -21,6 +22,15 @@ module tb_snr;
   tb_snr_beams u_beams (
       .o_done  (beams_done),
       .o_errors(beams_errors)
+  );
+
+  // Tiered build, run alongside
+  bit tiers_done;
+  int tiers_errors;
+
+  tb_snr_tiers u_tiers (
+      .o_done  (tiers_done),
+      .o_errors(tiers_errors)
   );
 
   // ==========================================================================
@@ -206,6 +216,8 @@ module tb_snr;
   task automatic finish_test();
     wait (beams_done);
     if (beams_errors != 0) fail($sformatf("%0d errors in the four-beam build", beams_errors));
+    wait (tiers_done);
+    if (tiers_errors != 0) fail($sformatf("%0d errors in the tiered build", tiers_errors));
     check_end();
     if (hits_seen < 20) fail($sformatf("only %0d hits: the test lost its reach", hits_seen));
     if (calib_count > 0) begin

@@ -9,6 +9,7 @@ module tb_snr_beams
 
   localparam string BENCH = "tb_snr_beams";
   localparam int unsigned BEAMS = BEAMS_LIMIT;
+  localparam int unsigned TIERS = 1;
   localparam int unsigned NDM_MAX = TEST4_NDM;
   localparam int unsigned BEAM_NDM = NDM_MAX / BEAMS;
   localparam int unsigned BEAM_NGROUP = BEAM_NDM / DM_PER_GROUP;
