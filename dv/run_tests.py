@@ -15,14 +15,17 @@ ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(Path(__file__).resolve().parent / "tests"))
 
 from random_four_beam import random_case  # noqa: E402
+from random_tiers import random_tier_case  # noqa: E402
 
 # Run by name only: the constrained-random case drawn from the run's own seed
 RANDOM_TEST = "top_random"
 
 VARIANTS = ("stream", "pkt")
 
-# Test lists of the single-beam build and of the four-beam test build
+# Test lists of the single-beam build, of the four-beam test build and of
+# the tiered test build
 LISTS = {1: "dv/tests/tests.txt", 4: "dv/tests/tests4.txt"}
+TIER_LIST = "dv/tests/tests_tiers.txt"
 
 KINDS = ("unit", "top", "system", "pytest", "script")
 
@@ -31,9 +34,18 @@ KINDS = ("unit", "top", "system", "pytest", "script")
 GUESS = {"script": 600.0, "pytest": 120.0, "system": 60.0, "top": 20.0, "unit": 10.0}
 
 
-def random_name(variant, beams=1):
-    prefix = "fb_" if beams > 1 else "top_"
+def random_name(variant, beams=1, tiers=1):
+    prefix = "fb_" if beams > 1 else "tier_" if tiers > 1 else "top_"
     return prefix + ("random" if variant == "stream" else "pkt_random")
+
+
+def build_defines(variant, args):
+    defines = [f"+define+IGZ_VARIANT_{variant.upper()}"]
+    if args.beams > 1:
+        defines.append(f"+define+IGZ_BEAMS{args.beams}")
+    if args.tiers > 1:
+        defines.append(f"+define+IGZ_TIERS{args.tiers}")
+    return defines
 
 
 def read_table(path):
@@ -92,10 +104,7 @@ def bench_plusargs(bundle):
 
 
 def bench_command(variant, args, plusargs):
-    variant_define = [f"+define+IGZ_VARIANT_{variant.upper()}"]
-    if args.beams > 1:
-        variant_define.append(f"+define+IGZ_BEAMS{args.beams}")
-    cmd = shlex.split(args.sim) + variant_define + [
+    cmd = shlex.split(args.sim) + build_defines(variant, args) + [
         "-f", f"rtl/igz_frb_{variant}.f", "-f", "dv/tb/files.f", "--top", "tb_top"
     ] + plusargs + [f"+SEED={args.seed}"]
     if args.random_start:
@@ -103,10 +112,11 @@ def bench_command(variant, args, plusargs):
     return cmd
 
 
-# A four-beam random case is drawn here and generated like a listed case. The
-# model refuses a draw that would put a checked beam near an input slot drop,
-# and the next attempt of the same seed is taken then.
+# A four-beam or tiered random case is drawn here and generated like a listed
+# case. The model refuses a four-beam draw that would put a checked beam near
+# an input slot drop, and the next attempt of the same seed is taken then.
 def run_random_case(name, variant, seed, plusargs, args, out_dir, attempts=6):
+    draw = random_tier_case if args.tiers > 1 else random_case
     log = out_dir / f"{name}.log"
     bundle = out_dir / "cases" / name
     case_file = out_dir / "cases" / f"{name}.json"
@@ -115,7 +125,7 @@ def run_random_case(name, variant, seed, plusargs, args, out_dir, attempts=6):
     took = 0.0
     notes = ""
     for attempt in range(attempts):
-        case_file.write_text(json.dumps(random_case(seed, variant, attempt), indent=1) + "\n")
+        case_file.write_text(json.dumps(draw(seed, variant, attempt), indent=1) + "\n")
         gen = [sys.executable, "-m", "igz_model", "gen", "--case", str(case_file),
                "--seed", str(args.seed), "--out", str(bundle), "--variant", variant]
         code, more = run(gen, gen_log, args.timeout, args.seed)
@@ -139,12 +149,12 @@ def run_test(name, kind, variant, target, args, out_dir):
     if kind in ("top", "system") and not (ROOT / top_list).exists():
         Path(log).write_text(f"{top_list} is missing, so the {variant} top cannot be built\n")
         return name, False, 0.0
-    variant_define = [f"+define+IGZ_VARIANT_{variant.upper()}"]
-    if args.beams > 1:
-        variant_define.append(f"+define+IGZ_BEAMS{args.beams}")
+    variant_define = build_defines(variant, args)
     if kind == "unit":
-        top = "tb_" + Path(target).name
-        cmd = sim + ["-f", f"{target}/files.f", "--top", top, f"+SEED={args.seed}"]
+        words = target.split()
+        bench = words[0]
+        top = "tb_" + Path(bench).name
+        cmd = sim + ["-f", f"{bench}/files.f", "--top", top, f"+SEED={args.seed}"] + words[1:]
         code, took = run(cmd, log, args.timeout, args.seed)
     elif kind == "top":
         words = target.split()
@@ -154,7 +164,7 @@ def run_test(name, kind, variant, target, args, out_dir):
         note = ""
         if cases:
             bundle = out_dir / "cases" / name
-            if cases[0].startswith("random:") and args.beams > 1:
+            if cases[0].startswith("random:") and (args.beams > 1 or args.tiers > 1):
                 return run_random_case(name, variant, int(cases[0].split(":", 1)[1]), plusargs,
                                        args, out_dir)
             if cases[0].startswith("random:"):
@@ -181,9 +191,10 @@ def run_test(name, kind, variant, target, args, out_dir):
         code, more = run(cmd, log, args.timeout, args.seed, note)
         took += more
     elif kind == "system":
-        folder, top = target.split(":")
-        cmd = sim + variant_define + ["-f", top_list, "-f", f"{folder}/files.f", "--top", top,
-                                      f"+SEED={args.seed}"]
+        words = target.split()
+        folder, top = words[0].split(":")
+        cmd = sim + variant_define + ["-f", top_list, "-f", f"{folder}/files.f", "--top", top
+                                      ] + words[1:] + [f"+SEED={args.seed}"]
         code, took = run(cmd, log, args.timeout, args.seed)
     elif kind == "pytest":
         cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", target]
@@ -206,13 +217,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--beams", type=int, default=1, choices=sorted(LISTS),
                         help="beams of the build; 4 runs the four-beam list on the test build")
-    parser.add_argument("--list", default="", help="test list, by default that of --beams")
+    parser.add_argument("--tiers", type=int, default=1, choices=(1, 4),
+                        help="tiers of the build; 4 runs the tiered list on the testt build")
+    parser.add_argument("--list", default="", help="test list, by default that of --beams and --tiers")
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
     parser.add_argument("--sim", required=True, help="simulator command and common options")
     parser.add_argument("--random-start", default="", help="options for a random start state")
     parser.add_argument("--variant", default="stream",
                         help="variant, or several separated by commas")
-    parser.add_argument("--test", default="")
+    parser.add_argument("--test", default="", help="tests to run, separated by commas")
     parser.add_argument("--kinds", default=",".join(KINDS),
                         help="kinds of row to run, separated by commas")
     parser.add_argument("--seed", type=int, default=1,
@@ -224,6 +237,11 @@ def main():
     args = parser.parse_args()
     ROOT = Path(args.root).resolve()
 
+    if args.beams > 1 and args.tiers > 1:
+        print("a build has either four beams or four tiers, not both")
+        print("0 passed, 1 failed")
+        return 1
+
     variants = args.variant.split(",")
     unknown = [name for name in variants if name not in VARIANTS]
     if unknown or not variants:
@@ -232,7 +250,8 @@ def main():
         return 1
 
     try:
-        listed = read_tests(Path(args.list) if args.list else home / LISTS[args.beams])
+        default_list = home / (TIER_LIST if args.tiers > 1 else LISTS[args.beams])
+        listed = read_tests(Path(args.list) if args.list else default_list)
     except ValueError as error:
         print(error)
         print("0 passed, 1 failed")
@@ -245,27 +264,31 @@ def main():
         return 1
     tests = [row for row in listed if row[2] in variants + ["-"] and row[1] in kinds]
 
-    # A test named on its own runs in the variant of its row
+    # Named tests run in the variant of their rows
     if args.test:
-        tests = [row for row in listed if row[0] == args.test]
-        if not tests and args.test == RANDOM_TEST:
-            tests = [[random_name(variant, args.beams), "top", variant, f"random:{args.seed}"]
+        names = args.test.split(",")
+        tests = [row for row in listed if row[0] in names]
+        if not tests and names == [RANDOM_TEST]:
+            tests = [[random_name(variant, args.beams, args.tiers), "top", variant, f"random:{args.seed}"]
                      for variant in variants]
-        if not tests:
-            print(f"no test named {args.test}")
+        missing = [name for name in names if name not in [row[0] for row in tests]]
+        if missing and names != [RANDOM_TEST]:
+            print(f"no test named {' '.join(missing)}")
             print("0 passed, 1 failed")
             return 1
     known = {row[0]: row[1] + (" " + row[2] if len(row) > 2 else "")
              for row in read_table(Path(args.known))} if Path(args.known).exists() else {}
 
-    print(f"seed {args.seed}" + (f", {args.beams} beams" if args.beams > 1 else ""), flush=True)
+    build_note = f", {args.beams} beams" if args.beams > 1 else f", {args.tiers} tiers" if args.tiers > 1 else ""
+    print(f"seed {args.seed}" + build_note, flush=True)
     out_dir = Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     env_path = str(Path(__file__).resolve().parent / "model")
     os.environ["PYTHONPATH"] = env_path + os.pathsep + os.environ.get("PYTHONPATH", "")
 
     # Longest first, by the times of the last run where there are any
-    times_file = out_dir / f"times{args.beams if args.beams > 1 else ''}.txt"
+    build_tag = str(args.beams) if args.beams > 1 else "t" if args.tiers > 1 else ""
+    times_file = out_dir / f"times{build_tag}.txt"
     times = {}
     if times_file.exists():
         for line in times_file.read_text().splitlines():

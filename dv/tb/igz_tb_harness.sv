@@ -2,7 +2,8 @@
 module igz_tb_harness #(
     parameter int unsigned NCHAN   = 32,
     parameter int unsigned NDM_MAX = 64,
-    parameter int unsigned BEAMS   = 1
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 1
 );
 
   localparam int HALF_PERIOD = 5;
@@ -86,12 +87,52 @@ module igz_tb_harness #(
   assign in_tready = frame_tready;
   assign in_tlast  = frame_tlast;
 
-  // The single-beam instance passes no BEAMS, so that the gate-level
-  // wrappers of the single-beam netlists can stand in for the top.
-  if (BEAMS == 1) begin : g_one_beam
+  // The single-beam instance passes no BEAMS or TIERS, so that the
+  // gate-level wrappers of the single-beam netlists can stand in for the top.
+  if (BEAMS == 1 && TIERS == 1) begin : g_one_beam
     igz_frb_pkt #(
         .NCHAN  (NCHAN),
         .NDM_MAX(NDM_MAX)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_axil_awvalid(awvalid),
+        .o_axil_awready(awready),
+        .i_axil_awaddr (awaddr),
+        .i_axil_awprot (awprot),
+        .i_axil_wvalid (wvalid),
+        .o_axil_wready (wready),
+        .i_axil_wdata  (wdata),
+        .i_axil_wstrb  (wstrb),
+        .o_axil_bvalid (bvalid),
+        .i_axil_bready (bready),
+        .o_axil_bresp  (bresp),
+        .i_axil_arvalid(arvalid),
+        .o_axil_arready(arready),
+        .i_axil_araddr (araddr),
+        .i_axil_arprot (arprot),
+        .o_axil_rvalid (rvalid),
+        .i_axil_rready (rready),
+        .o_axil_rdata  (rdata),
+        .o_axil_rresp  (rresp),
+        .o_irq         (irq),
+        .i_frame_tvalid(frame_tvalid),
+        .o_frame_tready(frame_tready),
+        .i_frame_tdata (frame_tdata),
+        .i_frame_tkeep (frame_tkeep),
+        .i_frame_tlast (frame_tlast),
+        .i_frame_tuser (frame_tuser),
+        .o_cand_tvalid (cand_tvalid),
+        .i_cand_tready (cand_tready),
+        .o_cand_tdata  (cand_tdata),
+        .o_cand_tlast  (cand_tlast),
+        .o_trig        (trig)
+    );
+  end else if (TIERS > 1) begin : g_tiers
+    igz_frb_pkt #(
+        .NCHAN  (NCHAN),
+        .NDM_MAX(NDM_MAX),
+        .TIERS  (TIERS)
     ) u_dut (
         .i_clk         (clk),
         .i_rst_n       (rst_n),
@@ -173,12 +214,51 @@ module igz_tb_harness #(
   assign in_tready = spec_tready;
   assign in_tlast  = spec_tlast;
 
-  // The single-beam instance passes no BEAMS, so that the gate-level
-  // wrappers of the single-beam netlists can stand in for the top.
-  if (BEAMS == 1) begin : g_one_beam
+  // The single-beam instance passes no BEAMS or TIERS, so that the
+  // gate-level wrappers of the single-beam netlists can stand in for the top.
+  if (BEAMS == 1 && TIERS == 1) begin : g_one_beam
     igz_frb_stream #(
         .NCHAN  (NCHAN),
         .NDM_MAX(NDM_MAX)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_axil_awvalid(awvalid),
+        .o_axil_awready(awready),
+        .i_axil_awaddr (awaddr),
+        .i_axil_awprot (awprot),
+        .i_axil_wvalid (wvalid),
+        .o_axil_wready (wready),
+        .i_axil_wdata  (wdata),
+        .i_axil_wstrb  (wstrb),
+        .o_axil_bvalid (bvalid),
+        .i_axil_bready (bready),
+        .o_axil_bresp  (bresp),
+        .i_axil_arvalid(arvalid),
+        .o_axil_arready(arready),
+        .i_axil_araddr (araddr),
+        .i_axil_arprot (arprot),
+        .o_axil_rvalid (rvalid),
+        .i_axil_rready (rready),
+        .o_axil_rdata  (rdata),
+        .o_axil_rresp  (rresp),
+        .o_irq         (irq),
+        .i_spec_tvalid (spec_tvalid),
+        .o_spec_tready (spec_tready),
+        .i_spec_tdata  (spec_tdata),
+        .i_spec_tlast  (spec_tlast),
+        .i_spec_tuser  (spec_tuser),
+        .o_cand_tvalid (cand_tvalid),
+        .i_cand_tready (cand_tready),
+        .o_cand_tdata  (cand_tdata),
+        .o_cand_tlast  (cand_tlast),
+        .o_trig        (trig)
+    );
+  end else if (TIERS > 1) begin : g_tiers
+    igz_frb_stream #(
+        .NCHAN  (NCHAN),
+        .NDM_MAX(NDM_MAX),
+        .TIERS  (TIERS)
     ) u_dut (
         .i_clk         (clk),
         .i_rst_n       (rst_n),

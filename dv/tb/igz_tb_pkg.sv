@@ -35,6 +35,14 @@ package igz_tb_pkg;
     int     beam;
   } trigger_t;
 
+  // Trigger bound of the cluster behind one expected record
+  typedef struct {
+    bit     valid;  // clear for a storm record, which has no trigger
+    int     tier;   // tier whose sample period sets the bound
+    int     ord;    // input spectrum that ends the batch the bound counts from
+    longint bound;  // cycles after the last beat of that spectrum
+  } record_bound_t;
+
   typedef struct {
     int          beam;   // -1 for a global counter
     int          index;
@@ -46,6 +54,7 @@ package igz_tb_pkg;
     int     nchan;
     int     ndm_max;
     int     beams;         // optional, 1 when absent
+    int     tiers;         // optional, 1 when absent
     logic [3:0] unchecked;  // optional, beams whose records and triggers are not given
     string  variant;
     longint period;
@@ -59,10 +68,26 @@ package igz_tb_pkg;
     int     reset_cycles;  // length of that reset, 0 for none
   } meta_t;
 
+  // The plans of a case as the checks without a model take them: the most
+  // tiers, the widest windows and the lowest position of each tier that any
+  // of its plans has, so that a bound drawn from them is never too tight
+  typedef struct {
+    int     tiers;
+    int     w;
+    int     dmwin;
+    int     decim;
+    longint low[igz_pkg::TIERS_LIMIT];  // one-tier trial position of the tier's first trial
+    bit     one_layout;  // every plan has the same DM0 in every tier
+    longint dm0[igz_pkg::TIERS_LIMIT];  // DM0 of each tier, where one_layout
+    longint period;   // input period, cycles
+    longint timeout;  // FE_TIMEOUT, cycles
+  } check_plan_t;
+
   typedef reg_op_t reg_op_q_t[$];
   typedef beat_t beat_q_t[$];
   typedef record_t record_q_t[$];
   typedef trigger_t trigger_q_t[$];
+  typedef record_bound_t record_bound_q_t[$];
   typedef counter_t counter_q_t[$];
 
   // ==========================================================================
@@ -159,6 +184,7 @@ package igz_tb_pkg;
     bit seen_stall;
     meta = '{default: 0, variant: ""};
     meta.beams = 1;
+    meta.tiers = 1;
     fd   = open_case_file(dir, "meta.txt");
     while (next_line(
         fd, line
@@ -175,7 +201,7 @@ package igz_tb_pkg;
         continue;
       end
       number = 0;
-      if (fields[0] inside {"nchan", "ndm_max", "beams", "period", "drain", "sink_stall", "stall_from",
+      if (fields[0] inside {"nchan", "ndm_max", "beams", "tiers", "period", "drain", "sink_stall", "stall_from",
                             "stall_cycles", "max_cycles", "restart", "reset_beat",
                             "reset_cycles"} &&
           !parse_dec(
@@ -192,6 +218,7 @@ package igz_tb_pkg;
           seen_ndm = 1;
         end
         "beams": meta.beams = int'(number);
+        "tiers": meta.tiers = int'(number);
         "period": meta.period = number;
         "drain": begin
           meta.drain = number;
@@ -378,6 +405,35 @@ package igz_tb_pkg;
       triggers.push_back('{int'(ord), bound, int'(beam)});
     end
     $fclose(fd);
+  endfunction
+
+  // TIER ORD BOUND per line of records.txt, or - for a storm record. Returns
+  // 0 where the case has no such file.
+  function automatic bit read_record_bounds(string dir, ref record_bound_q_t bounds);
+    int fd;
+    string line;
+    string fields[$];
+    longint tier;
+    longint ord;
+    longint bound;
+    fd = $fopen({dir, "/record_bounds.txt"}, "r");
+    if (fd == 0) return 0;
+    while (next_line(
+        fd, line
+    )) begin
+      split(line, fields);
+      if (fields.size() == 1 && fields[0] == "-") begin
+        bounds.push_back('{valid: 0, tier: 0, ord: 0, bound: 0});
+        continue;
+      end
+      if (fields.size() != 3 || !parse_dec(fields[0], tier) || tier < 0 ||
+          tier >= igz_pkg::TIERS_LIMIT || !parse_dec(fields[1], ord) || ord < 0 ||
+          !parse_dec(fields[2], bound) || bound < 0)
+        $fatal(1, "record_bounds.txt: cannot parse '%s'", line);
+      bounds.push_back('{valid: 1, tier: int'(tier), ord: int'(ord), bound: bound});
+    end
+    $fclose(fd);
+    return 1;
   endfunction
 
   // INDEX VALUE, or INDEX LOW HIGH where the model bounds a count that

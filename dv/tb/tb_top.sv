@@ -6,10 +6,16 @@ module tb_top
     parameter int unsigned NCHAN   = 32,
 `ifdef IGZ_BEAMS4
     parameter int unsigned NDM_MAX = TEST4_NDM,
-    parameter int unsigned BEAMS   = 4
+    parameter int unsigned BEAMS   = 4,
+    parameter int unsigned TIERS   = 1
+`elsif IGZ_TIERS4
+    parameter int unsigned NDM_MAX = 64,
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 4
 `else
     parameter int unsigned NDM_MAX = 64,
-    parameter int unsigned BEAMS   = 1
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 1
 `endif
 );
 
@@ -27,11 +33,13 @@ module tb_top
   igz_tb_harness #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_harness ();
 
   igz_tb_scoreboard #(
-      .BEAMS(BEAMS)
+      .BEAMS(BEAMS),
+      .TIERS(TIERS)
   ) u_sb (
       .i_clk        (u_harness.clk),
       .i_rst_n      (u_harness.rst_n),
@@ -66,8 +74,12 @@ module tb_top
   record_q_t   records;
   trigger_q_t  triggers;
   counter_q_t  counters;
+  record_bound_q_t record_bounds;
+  bit          have_record_bounds;  // the model gives the trigger bound of each record
 
   logic [3:0]  restarts;  // beams whose source numbering restarts
+  bit          cluster_checks;  // checks of triggers and latency that need no model
+  bit          counts_cleared;  // the case clears the counters itself
   int          spectra_sent;
   int          program_ord;  // ordinal of the next register access not yet done
 
@@ -138,6 +150,10 @@ module tb_top
     return REG_BEAM_CNT_BASE + 12'(BEAM_CNT_STRIDE * beam) + 12'(4 * index);
   endfunction
 
+  function automatic logic [11:0] tier_addr(int tier, int offset);
+    return REG_TIER_BASE + 12'(TIER_STRIDE * tier) + 12'(offset);
+  endfunction
+
   // ==========================================================================
   // RESET
   // ==========================================================================
@@ -175,7 +191,8 @@ module tb_top
   // Every register with a reset value, after first_cycle_access
   task automatic check_reset_values();
     expect_reg(REG_ID, ID_VALUE, '1);
-    expect_reg(REG_BUILD, {16'(NDM_MAX), 16'(NCHAN) | 16'((BEAMS - 1) << BUILD_BEAMS_LSB)}, '1);
+    expect_reg(REG_BUILD, {16'(NDM_MAX), 16'(NCHAN) | 16'((BEAMS - 1) << BUILD_BEAMS_LSB) |
+                                             16'((TIERS - 1) << BUILD_TIERS_LSB)}, '1);
     expect_reg(REG_CTRL, 0, '1);
     expect_reg(REG_STATUS, 0, '1);
     expect_reg(REG_IRQ_STATUS, 0, '1);
@@ -207,6 +224,15 @@ module tb_top
     for (int index = 0; index < NCNT; index++) begin
       if (index == CNT_CYCLES) continue;
       expect_reg(REG_CNT_BASE + 12'(4 * index), first_access_counts(index) ? 1 : 0, '1);
+    end
+    if (TIERS > 1) begin
+      expect_reg(REG_PLAN_TIERS, 1, '1);
+      expect_reg(REG_TIER_BASE + 12'(TIER_DM0), 0, '1);
+      expect_reg(REG_TIER_BASE + 12'(TIER_REGION), DEPTH, '1);
+      expect_reg(REG_TIER_BASE + 12'(TIER_MAX_DELAY), 0, '1);
+      for (int tier = 1; tier < TIERS; tier++)
+        for (int word = 0; word < TIER_STRIDE; word += 4)
+          expect_reg(tier_addr(tier, word), 0, '1);
     end
     if (BEAMS > 1) begin
       expect_reg(REG_IRQ_BEAM, 0, '1);
@@ -277,7 +303,19 @@ module tb_top
           NDM_MAX,
           BEAMS
       );
+    if (meta.tiers != TIERS && !(meta.tiers == 1 && TIERS > 1))
+      $fatal(1, "case %s is for a build of %0d tiers, bench has %0d", case_dir, meta.tiers, TIERS);
     read_regs(case_dir, reg_ops);
+
+    // A case of the one-tier build of the same size replays on the tiered
+    // build with the release plan, where BUILD also reads the tier count.
+    if (meta.tiers < TIERS)
+      foreach (reg_ops[i])
+        if (!reg_ops[i].is_write && reg_ops[i].addr == REG_BUILD &&
+            reg_ops[i].data[BUILD_TIERS_LSB+:2] != 2'(TIERS - 1)) begin
+          reg_ops[i].data |= reg_ops[i].mask & (32'(TIERS - 1) << BUILD_TIERS_LSB);
+          $display("note: one-tier case on a build of %0d tiers", TIERS);
+        end
 `ifdef IGZ_VARIANT_PKT
     read_frames(case_dir, beats);
 `else
@@ -285,6 +323,10 @@ module tb_top
 `endif
     read_records(case_dir, records);
     read_triggers(case_dir, triggers);
+    have_record_bounds = read_record_bounds(case_dir, record_bounds);
+    if (have_record_bounds && record_bounds.size() != records.size())
+      $fatal(1, "record_bounds.txt has %0d lines for %0d records", record_bounds.size(),
+             records.size());
     read_counters(case_dir, counters);
     read_beam_counters(case_dir, counters);
     foreach (counters[i])
@@ -306,6 +348,11 @@ module tb_top
     if (BEAMS == 1 && meta.restart) $display("note: source numbering restarts, record order check off");
     if (BEAMS > 1 && meta.restart)
       $display("note: source numbering restarts, record order check off in beams %b", restarts);
+
+    counts_cleared = 0;
+    foreach (reg_ops[i])
+      if (reg_ops[i].is_write && reg_ops[i].addr == REG_CTRL && reg_ops[i].data[CTRL_CNT_CLEAR])
+        counts_cleared = 1;
 
     if (meta.reset_cycles > 0 && (meta.reset_beat < 0 || meta.reset_beat >= beats.size()))
       $fatal(1, "meta.txt: reset_beat %0d is outside the input", meta.reset_beat);
@@ -432,9 +479,119 @@ module tb_top
     end
   endtask
 
+  // ==========================================================================
+  // CHECKS WITHOUT A MODEL
+  // ==========================================================================
+  // Plan fields as every APPLY of the case leaves them, gathered into bounds
+  function automatic check_plan_t case_plan();
+    check_plan_t plan;
+    logic [31:0] shadow[logic [11:0]];
+    longint dm0;
+    bit applied;
+    shadow[REG_PLAN_CLUS]  = 32'h0004_0008;
+    shadow[REG_PLAN_DECIM] = 1;
+    shadow[REG_PLAN_DM0]   = 0;
+    shadow[REG_PLAN_TIERS] = 1;
+    shadow[REG_FE_TIMEOUT] = 0;
+    for (int tier = 1; tier < TIERS_LIMIT; tier++) shadow[tier_addr(tier, TIER_DM0)] = 0;
+    plan = '{tiers: 1, w: 0, dmwin: 0, decim: 1, period: meta.period, timeout: 0, default: 0};
+    plan.one_layout = 1;
+    applied = 0;
+    for (int tier = 0; tier < TIERS_LIMIT; tier++) plan.low[tier] = 64'h7FFF_FFFF_FFFF_FFFF;
+    foreach (reg_ops[i]) begin
+      if (!reg_ops[i].is_write) continue;
+      shadow[reg_ops[i].addr] = reg_ops[i].data;
+      if (reg_ops[i].addr != REG_CTRL || !reg_ops[i].data[CTRL_APPLY]) continue;
+      plan.tiers = TIERS > 1 ? max_int(plan.tiers, int'(shadow[REG_PLAN_TIERS][2:0])) : 1;
+      plan.w = max_int(plan.w, int'(shadow[REG_PLAN_CLUS][7:0]));
+      plan.dmwin = max_int(plan.dmwin, int'(shadow[REG_PLAN_CLUS][25:16]));
+      plan.decim = max_int(plan.decim, int'(shadow[REG_PLAN_DECIM][3:0]));
+      plan.timeout = shadow[REG_FE_TIMEOUT][23:0] > plan.timeout ?
+          shadow[REG_FE_TIMEOUT][23:0] : plan.timeout;
+      plan.low[0] = 0;
+      for (int tier = 0; tier < TIERS_LIMIT; tier++) begin
+        dm0 = longint'(shadow[tier == 0 ? REG_PLAN_DM0 : tier_addr(tier, TIER_DM0)][15:0]);
+        if (applied && dm0 != plan.dm0[tier]) plan.one_layout = 0;
+        plan.dm0[tier] = dm0;
+      end
+      applied = 1;
+      for (int tier = 1; tier < TIERS_LIMIT; tier++) begin
+        dm0 = (longint'(shadow[tier_addr(tier, TIER_DM0)][15:0]) << tier) -
+            longint'(shadow[REG_PLAN_DM0][15:0]);
+        if (dm0 < plan.low[tier]) plan.low[tier] = dm0;
+      end
+    end
+    if (plan.tiers > TIERS_LIMIT) plan.tiers = TIERS_LIMIT;
+    return plan;
+  endfunction
+
+  function automatic int max_int(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  task automatic arm_cluster_checks();
+    logic [47:0] counts[$];
+    bit valid[$];
+    logic [47:0] count;
+    int beam;
+    bit first_beat;
+    first_beat = 1;
+    foreach (beats[i]) begin
+      if (first_beat) begin
+        valid.push_back(input_count(i, count, beam));
+        counts.push_back(count);
+      end
+      first_beat = beats[i].last;
+    end
+    u_sb.set_input(counts, valid, case_plan());
+    if (have_record_bounds) u_sb.set_record_bounds(record_bounds);
+    else $display("note: the case gives no record bounds, trigger latency judged from the records");
+  endtask
+
+  task automatic read_counter(input int index, output longint count);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    u_harness.u_axil.read(REG_CNT_BASE + 12'(4 * index), value, resp);
+    if (resp !== RESP_OKAY || $isunknown(value))
+      fail($sformatf("counter %0d reads 0x%08h, response %0d", index, value, resp));
+    count = longint'(value);
+  endtask
+
+  // One trigger per cluster. A record dropped by the release queue or the
+  // candidate FIFO still had its trigger, unless it was a storm record.
+  task automatic check_cluster_counts();
+    longint triggers;
+    longint records;
+    longint free_records;
+    longint queue_drops;
+    longint fifo_drops;
+    longint drops;
+    longint storms;
+    if (counts_cleared || meta.reset_cycles > 0) begin
+      $display("note: the case clears or resets the counters, cluster counts not checked");
+      return;
+    end
+    read_counter(CNT_CL_TRIGGERS, triggers);
+    read_counter(CNT_CL_RECORDS, records);
+    read_counter(CNT_CL_QUEUE_DROP, queue_drops);
+    read_counter(CNT_CL_FIFO_DROP, fifo_drops);
+    read_counter(CNT_CL_STORMS, storms);
+    drops = queue_drops + fifo_drops;
+    free_records = u_sb.records_seen - u_sb.storm_records;
+    if (triggers != u_sb.triggers_seen)
+      fail($sformatf("CL_TRIGGERS reads %0d, %0d pulses seen", triggers, u_sb.triggers_seen));
+    if (records != u_sb.records_seen)
+      fail($sformatf("CL_RECORDS reads %0d, %0d records seen", records, u_sb.records_seen));
+    if (u_sb.triggers_seen > free_records + drops ||
+        u_sb.triggers_seen < free_records + drops - (storms - u_sb.storm_records))
+      fail($sformatf("%0d triggers for %0d records, %0d dropped and %0d storms", u_sb.triggers_seen,
+                     free_records, drops, storms));
+  endtask
+
   task automatic run_case();
     u_sb.clear();
     u_sb.load(records, triggers, meta.sink_stall, ~restarts, meta.unchecked);
+    if (cluster_checks) arm_cluster_checks();
     u_sb.arm();
     spectra_sent = 0;
     program_ord  = reg_ops.size() > 0 ? reg_ops[0].ord : NO_ORD;
@@ -445,6 +602,7 @@ module tb_top
     u_harness.u_src.wait_cycles(meta.drain);
     u_sb.final_check();
     check_counters();
+    if (cluster_checks) check_cluster_counts();
     $display("case %s: cycle %0d, %0d spectra, %0d records seen, %0d dropped, %0d triggers",
              case_dir, cycle, spectra_sent, u_sb.records_seen, u_sb.records_dropped,
              u_sb.triggers_seen);
@@ -480,6 +638,7 @@ module tb_top
 
   `include "igz_reg_tests.svh"
   `include "igz_plan_limits.svh"
+  `include "igz_tier_regs.svh"
 
   // ==========================================================================
   // MAIN
@@ -487,6 +646,8 @@ module tb_top
   initial begin
     int sink_pct;
     int resp_delay;
+    int checks_on;
+    int stall_exact;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "case";
     if (!$value$plusargs("CASE=%s", case_dir)) case_dir = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -496,6 +657,11 @@ module tb_top
     if (!$value$plusargs("GAP_PCT=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("GAP_MAX=%d", gap_max)) gap_max = 0;
     if (!$value$plusargs("AXIL_DELAY=%d", resp_delay)) resp_delay = 0;
+    if (!$value$plusargs("CLUSTER_CHECKS=%d", checks_on)) checks_on = TIERS > 1;
+    cluster_checks = checks_on != 0;
+    if (BEAMS > 1) cluster_checks = 0;
+    if (!$value$plusargs("STALL_EXACT=%d", stall_exact)) stall_exact = 0;
+    u_sb.stall_exact = stall_exact != 0;
     void'($urandom(seed));
     if (gap_max < 1) gap_pct = 0;
     u_harness.u_sink.set_ready(sink_pct, int'(seed) ^ 32'h5EED);
@@ -524,6 +690,18 @@ module tb_top
       "coef_reset": begin
         u_harness.apply_reset(RESET_CYCLES);
         run_coef_reset();
+      end
+      "tier_first_reads": begin
+        u_harness.apply_reset(RESET_CYCLES);
+        run_tier_first_reads();
+      end
+      "tier_validation_time": begin
+        u_harness.apply_reset(RESET_CYCLES);
+        run_tier_validation_time();
+      end
+      "tier_block_absent": begin
+        u_harness.apply_reset(RESET_CYCLES);
+        run_tier_block_absent();
       end
       "rw_race": begin
         u_harness.apply_reset(RESET_CYCLES);

@@ -139,7 +139,7 @@ task automatic test_access_types();
   end
 
   check_ro(REG_ID, ID_VALUE);
-  check_ro(REG_BUILD, {16'(NDM_MAX), 16'(NCHAN)});
+  check_ro(REG_BUILD, {16'(NDM_MAX), 16'(NCHAN) | 16'((TIERS - 1) << BUILD_TIERS_LSB)});
   check_ro(REG_STATUS, 0);
   check_ro(REG_MAX_DELAY, 0);
   check_ro(REG_DEAD_BASE, 0);
@@ -210,7 +210,7 @@ task automatic test_decerr();
       12'h0BC,
       12'h200,
       12'h3FC,
-      12'h800,
+      TIERS > 1 ? 12'h840 : 12'h800,  // the tier block ends at 0x83C
       12'hFFC
   };
   foreach (holes[i]) begin

@@ -5,9 +5,14 @@ module tb_occupancy
     parameter int unsigned NCHAN   = FULL_NCHAN,
     parameter int unsigned NDM_MAX = FULL_NDM,
 `ifdef IGZ_BEAMS4
-    parameter int unsigned BEAMS   = 4
+    parameter int unsigned BEAMS   = 4,
+    parameter int unsigned TIERS   = 1
+`elsif IGZ_TIERS4
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 4
 `else
-    parameter int unsigned BEAMS   = 1
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 1
 `endif
 );
 
@@ -23,8 +28,7 @@ module tb_occupancy
   localparam real OCCUPANCY_TARGET = 0.70;
 
   localparam int BEATS = NCHAN / 8;
-  localparam int NDM = NDM_MAX / BEAMS;  // trials per beam
-  localparam int MAX_DELAY = DEPTH / BEAMS - DELAY_MARGIN;  // deepest delay a plan may have
+  localparam int NDM = NDM_MAX / BEAMS;  // trials per beam, of every tier together
   localparam real F_HI = 1500.0;  // MHz, channel 0
   localparam real F_LO = 1200.0;
   localparam longint FIRST_COUNT = 1000;
@@ -35,7 +39,8 @@ module tb_occupancy
   igz_tb_harness #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
-      .BEAMS  (BEAMS)
+      .BEAMS  (BEAMS),
+      .TIERS  (TIERS)
   ) u_harness ();
 
   // ==========================================================================
@@ -58,6 +63,9 @@ module tb_occupancy
   longint      tready_low_max;
   longint      tready_low_cycles;  // in the measured interval
   logic [23:0] coef[NCHAN];
+  int          tier_ndm[TIERS];
+  int          tier_dm0[TIERS];
+  int          tier_region[TIERS];  // samples
 
   initial begin
     errors            = 0;
@@ -99,11 +107,39 @@ module tb_occupancy
   // ==========================================================================
   // PLAN
   // ==========================================================================
+  // One tier holds every row. Several tiers give tier 0 its own share of the
+  // rows and split the rest evenly, each tier continuing the positions of the
+  // one below, with regions that fit its delays.
+  function automatic void make_tiers(input int rows_0);
+    int regions[TIERS_LIMIT];
+    tier_ndm[0]    = TIERS > 1 ? rows_0 : NDM;
+    tier_dm0[0]    = 0;
+    tier_region[0] = DEPTH / BEAMS;
+    if (TIERS == 1) return;
+    if (rows_0 > NDM / 2) regions = '{1024, 512, 256, 256};
+    else regions = '{512, 512, 512, 512};
+    for (int tier = 0; tier < int'(TIERS); tier++) begin
+      if (tier > 0) begin
+        tier_ndm[tier] = (NDM - rows_0) / (TIERS - 1) / 16 * 16;
+        tier_dm0[tier] = (tier_dm0[tier-1] + tier_ndm[tier-1]) / 2;
+      end
+      tier_region[tier] = regions[tier];
+    end
+  endfunction
+
   // Cold-plasma delays relative to channel 0 at the top of the band, scaled
-  // so that the last trial of the lowest channel is the deepest delay a plan
-  // may have.
+  // so that the last trial of the lowest channel, in the tier where it comes
+  // closest, is the deepest delay its region may hold.
   function automatic longint largest_coef();
-    return ((longint'(MAX_DELAY) + 1) * 65536 - 32768 - 1) / (NDM - 1);
+    longint top;
+    longint fit;
+    top = 64'h7FFF_FFFF;
+    for (int tier = 0; tier < int'(TIERS); tier++) begin
+      fit = (longint'(tier_region[tier] - DELAY_MARGIN) + 1) * 65536 - 32768 - 1;
+      fit = fit / (tier_dm0[tier] + tier_ndm[tier] - 1);
+      if (fit < top) top = fit;
+    end
+    return top;
   endfunction
 
   function automatic void make_coef();
@@ -126,11 +162,15 @@ module tb_occupancy
     coef[NCHAN-1] = 24'(top);
   endfunction
 
-  function automatic int expected_max_delay();
+  function automatic int expected_max_delay(input int tier);
     longint best;
     best = 0;
     foreach (coef[c]) if (coef[c] > best) best = coef[c];
-    return int'((best * (NDM - 1) + 32768) >> 16);
+    return int'((best * (tier_dm0[tier] + tier_ndm[tier] - 1) + 32768) >> 16);
+  endfunction
+
+  function automatic logic [11:0] tier_addr(input int tier, input int offset);
+    return REG_TIER_BASE + 12'(TIER_STRIDE * tier) + 12'(offset);
   endfunction
 
   task automatic write_checked(input logic [11:0] addr, input logic [31:0] data);
@@ -163,7 +203,8 @@ module tb_occupancy
     logic [31:0] status;
     logic [31:0] data;
     read_checked(REG_BUILD, data);
-    if (data != {16'(NDM_MAX), 16'(NCHAN) | 16'((BEAMS - 1) << BUILD_BEAMS_LSB)})
+    if (data != {16'(NDM_MAX), 16'(NCHAN) | 16'((BEAMS - 1) << BUILD_BEAMS_LSB) |
+                 16'((TIERS - 1) << BUILD_TIERS_LSB)})
       fail($sformatf("BUILD 0x%08h", data));
 
     write_checked(REG_FE_PERIOD, 32'(PERIOD));
@@ -172,24 +213,41 @@ module tb_occupancy
     make_coef();
     for (int c = 0; c < NCHAN; c++) write_checked(REG_COEF_BASE + 12'(4 * c), 32'(coef[c]));
 
-    write_checked(REG_PLAN_NDM, NDM);
-    write_checked(REG_PLAN_DM0, 0);
+    write_checked(REG_PLAN_NDM, 32'(tier_ndm[0]));
+    write_checked(REG_PLAN_DM0, 32'(tier_dm0[0]));
+    if (TIERS > 1) begin
+      write_checked(REG_PLAN_TIERS, 32'(TIERS));
+      write_checked(tier_addr(0, TIER_REGION), 32'(tier_region[0]));
+      for (int tier = 1; tier < int'(TIERS); tier++) begin
+        write_checked(tier_addr(tier, TIER_NDM), 32'(tier_ndm[tier]));
+        write_checked(tier_addr(tier, TIER_DM0), 32'(tier_dm0[tier]));
+        write_checked(tier_addr(tier, TIER_REGION), 32'(tier_region[tier]));
+      end
+    end
     write_checked(REG_PLAN_DECIM, 1);
     write_checked(REG_PLAN_SK, 32'h0000_0108);  // SK on, M = 256
     write_checked(REG_PLAN_SK_BOUNDS, 32'h1333_0E66);  // 0.9 to 1.2
     write_checked(REG_PLAN_RFI, 32'h0000_2003);  // zero-DM and impulses, 2.0
     write_checked(REG_CTRL, 32'(1 << CTRL_APPLY));
 
-    // Validation reads every COEF word once
-    u_harness.u_src.wait_cycles(4 * NCHAN + 100);
+    // Validation reads every COEF word once, and 18 cycles more for each later tier
+    u_harness.u_src.wait_cycles(4 * NCHAN + 18 * TIERS + 100);
     read_checked(REG_STATUS, status);
     if (status[STATUS_PLAN_ERR] || !status[STATUS_PENDING])
       fail($sformatf("plan not pending after validation: STATUS 0x%08h", status));
     read_checked(REG_MAX_DELAY, data);
-    if (data[15:0] != 16'(expected_max_delay()))
-      fail($sformatf("MAX_DELAY %0d, expected %0d", data[15:0], expected_max_delay()));
-    $display("plan: NDM %0d, largest COEF 0x%06h, largest delay %0d", NDM, coef[NCHAN-1],
-             data[15:0]);
+    if (data[15:0] != 16'(expected_max_delay(0)))
+      fail($sformatf("MAX_DELAY %0d, expected %0d", data[15:0], expected_max_delay(0)));
+    $display("plan: NDM %0d, largest COEF 0x%06h, largest delay %0d", tier_ndm[0],
+             coef[NCHAN-1], data[15:0]);
+    for (int tier = 0; tier < int'(TIERS) && TIERS > 1; tier++) begin
+      read_checked(tier_addr(tier, TIER_MAX_DELAY), data);
+      if (data[15:0] != 16'(expected_max_delay(tier)))
+        fail($sformatf("TIER_MAX_DELAY_%0d %0d, expected %0d", tier, data[15:0],
+                       expected_max_delay(tier)));
+      $display("tier %0d: NDM %0d, DM0 %0d, region %0d, largest delay %0d", tier, tier_ndm[tier],
+               tier_dm0[tier], tier_region[tier], data[15:0]);
+    end
   endtask
 
   // ==========================================================================
@@ -253,6 +311,7 @@ module tb_occupancy
     int switched;  // spectrum after whose gap the switch was seen
     int first;  // first measured spectrum
     real occupancy;
+    real sweeps;  // expected, of every tier
     longint lost;
     longint fills;
 
@@ -354,10 +413,13 @@ module tb_occupancy
     if (count[CNT_NORM_SPECTRA] != total)
       fail($sformatf("NORM_SPECTRA %0d, %0d spectra after the switch", count[CNT_NORM_SPECTRA],
                      total));
-    if (4 * count[CNT_DD_SWEEPS] < count[CNT_NORM_SPECTRA] - 4 * BEAMS ||
-        4 * count[CNT_DD_SWEEPS] > count[CNT_NORM_SPECTRA] + 4 * BEAMS)
-      fail($sformatf("DD_SWEEPS %0d for %0d spectra", count[CNT_DD_SWEEPS],
-                     count[CNT_NORM_SPECTRA]));
+    sweeps = 0.0;
+    for (int tier = 0; tier < int'(TIERS); tier++)
+      sweeps += real'(count[CNT_NORM_SPECTRA]) / real'(4 << tier);
+    if (real'(count[CNT_DD_SWEEPS]) < sweeps - BEAMS * TIERS ||
+        real'(count[CNT_DD_SWEEPS]) > sweeps + BEAMS * TIERS)
+      fail($sformatf("DD_SWEEPS %0d for %0d spectra, expected about %0.1f", count[CNT_DD_SWEEPS],
+                     count[CNT_NORM_SPECTRA], sweeps));
     if (tready_low_max > TREADY_LOW_LIMIT)
       fail($sformatf("o_spec_tready low for %0d cycles on one beat", tready_low_max));
     if (!status[STATUS_ACTIVE] || status[STATUS_PLAN_ERR] || status[STATUS_BUSY])
@@ -370,14 +432,17 @@ module tb_occupancy
   initial run_source();
 
   initial begin
+    int rows_0;  // tier 0's share of a several-tier plan
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("SPECTRA=%d", spectra)) spectra = MIN_SPECTRA;
+    if (!$value$plusargs("TIER0_ROWS=%d", rows_0)) rows_0 = NDM / 4;
+    make_tiers(rows_0);
     void'($urandom(seed));
     noise_seed = int'($urandom());
     u_harness.u_sink.set_ready(100, int'(seed));
     cycle_limit = (LEAD_IN_LIMIT + longint'(spectra) + 4) * PERIOD + 50_000;
-    $display("occupancy: NCHAN %0d, NDM_MAX %0d, BEAMS %0d, %0d spectra a beam, period %0d, seed %0d",
-             NCHAN, NDM_MAX, BEAMS, spectra, PERIOD, seed);
+    $display("occupancy: NCHAN %0d, NDM_MAX %0d, BEAMS %0d, TIERS %0d, %0d spectra a beam, period %0d, seed %0d",
+             NCHAN, NDM_MAX, BEAMS, TIERS, spectra, PERIOD, seed);
 
     u_harness.apply_reset(RESET_CYCLES);
     repeat (4) @(negedge u_harness.clk);
@@ -394,6 +459,8 @@ module tb_occupancy
       fail($sformatf("build %0d/%0d is not the full build", NCHAN, NDM_MAX));
     if (spectra < MIN_SPECTRA)
       fail($sformatf("%0d spectra measured, Target 1 needs %0d", spectra, MIN_SPECTRA));
+    if (TIERS > 1 && tier_ndm.sum() != NDM)
+      fail($sformatf("the tiers hold %0d rows, the target needs all %0d", tier_ndm.sum(), NDM));
 
     errors += u_harness.u_axil.errors + u_harness.u_checks.errors;
     if (errors > 0) $fatal(1, "FAIL: %0d errors", errors);
