@@ -58,6 +58,7 @@ module fv_clus_release
       .i_push_valid(i_push_valid),
       .i_push_rec  (i_push_rec),
       .i_push_time (rec_time(i_push_rec)),
+      .i_push_pos  ('0),
       .o_drop      (drop),
       .i_release_en(i_release_en),
       .i_horizon   (i_horizon),
@@ -97,6 +98,9 @@ module fv_clus_release
     assume property (!(i_push_valid && i_release_en));
     assume property (!i_push_valid || in_window(rec_time(i_push_rec)));
     assume property (!started_r || in_window(rec_time(watch_r)));
+    // At one tier the high position bits are zero and are not stored
+    assume property (!i_push_valid || ((i_push_rec.dm_lo_top == '0) && (i_push_rec.dm_hi_top == '0)));
+    assume property (!started_r || ((watch_r.dm_lo_top == '0) && (watch_r.dm_hi_top == '0)));
   end
 
   // QUEUE MODEL

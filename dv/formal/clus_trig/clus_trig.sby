@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top fv_clus_trig igz_pkg.sv igz_fifo.sv igz_skid.sv igz_clus_park.sv igz_clus_release.sv igz_clus_cand.sv igz_clus_table_stub.sv igz_clus.sv fv_clus_trig.sv
+read_slang -D FORMAL -D SYNTHESIS --top fv_clus_trig igz_pkg.sv igz_fifo.sv igz_skid.sv igz_clus_park.sv igz_clus_release.sv igz_clus_cand.sv igz_clus_table_stub.sv igz_clus_storm.sv igz_clus_horizon.sv igz_clus.sv fv_clus_trig.sv
 prep -top fv_clus_trig
 setundef -undriven -anyseq
 
@@ -16,6 +16,8 @@ rtl/igz_skid.sv
 rtl/igz_clus_park.sv
 rtl/igz_clus_release.sv
 rtl/igz_clus_cand.sv
+rtl/igz_clus_storm.sv
+rtl/igz_clus_horizon.sv
 rtl/igz_clus.sv
 dv/formal/clus_trig/igz_clus_table_stub.sv
 dv/formal/clus_trig/fv_clus_trig.sv

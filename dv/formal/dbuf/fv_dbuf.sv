@@ -82,6 +82,7 @@ module fv_dbuf
       .o_win_valid  (win_valid),
       .o_win        (win),
       .o_win_side   (win_side),
+      .i_plan       ('0),
       .o_stall      (stall),
       .o_slot_free  (slot_free)
   );
