@@ -45,6 +45,19 @@ SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input
                   r"endgenerate|genvar|logic|assert|assume|cover|a_\w+\s*:|\.\w+\s*\()")
 
 
+def changed_lines(name, since):
+    """Line numbers that the tree adds to a file since a revision, with changes
+    of spacing alone left out."""
+    diff = subprocess.run(["git", "diff", "-w", "-U0", since, "--", name], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    out = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        out.update(range(first, first + count))
+    return out
+
+
 def eligible(path):
     lines = path.read_text().splitlines()
     in_assert = False
@@ -86,6 +99,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="iguazu")
     parser.add_argument("--tests", default=str(Path(__file__).resolve().parent / "unit_tests.txt"))
+    parser.add_argument("--since", default="",
+                        help="draw only lines added or changed since this revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -98,7 +113,10 @@ def main():
     pools = {"control": [], "data": []}
     for name in args.files:
         path = ROOT / name
+        changed = changed_lines(name, args.since) if args.since else None
         for number, text in eligible(path):
+            if changed is not None and number not in changed:
+                continue
             kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
             pools[kind].append(f"{name}:{number}")
 

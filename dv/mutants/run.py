@@ -41,6 +41,14 @@ def read_pairs(path):
     return out
 
 
+def tiered_tests():
+    path = ROOT / "dv/tests/tests_tiers.txt"
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.split("#", 1)[0].strip()}
+
+
 def find_line(lines, row):
     """Index of the drawn line, followed to its new place when edits above it moved it.
 
@@ -83,10 +91,15 @@ def run_row(row, args):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    # Four-beam rows run on the test build
-    beams = "4" if row["test"].startswith("fb_") else "1"
+    # Four-beam rows run on the test4 build and rows of the tiered list on testt
+    if row["test"].startswith("fb_"):
+        build = ["--beams", "4"]
+    elif row["test"] in args.tiered:
+        build = ["--tiers", "4"]
+    else:
+        build = ["--beams", "1"]
     cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "--root", str(work), "--sim", args.sim,
-           "--random-start", args.random_start, "--beams", beams, "--test", row["test"], "--jobs", "1",
+           "--random-start", args.random_start, *build, "--test", row["test"], "--jobs", "1",
            "--known", "/dev/null", "--out", str(work / "tests")]
     proc = subprocess.run(cmd, capture_output=True, text=True)
     log = work / "tests" / f"{row['test']}.log"
@@ -108,6 +121,7 @@ def main():
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--ids", default="", help="rows to run, as in 1,5,13; enabled or not")
     args = parser.parse_args()
+    args.tiered = tiered_tests()
 
     enabled = set(read_pairs(HERE / "enabled.txt"))
     waived = read_pairs(HERE / "waived.txt")

@@ -8,13 +8,13 @@
 # minutes on a single comparator cone.
 # The encoder does not depend on BEAMS, so the single-beam build is compared.
 [gold]
-read_slang --no-proc -D FORMAL -D SYNTHESIS --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_table.sv
+read_slang --no-proc -D FORMAL -D SYNTHESIS --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_merge.sv rtl/igz_clus_close.sv rtl/igz_clus_earliest.sv rtl/igz_clus_record.sv rtl/igz_clus_table.sv
 proc -norom
 prep -flatten -top igz_clus_table
 
 [gate]
 exec -expect-return 0 -- python3 dv/mutants/proofs/mutate.py 12 build/proofs/12
-read_slang --no-proc -D FORMAL -D SYNTHESIS --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv build/proofs/12/igz_clus_table.sv
+read_slang --no-proc -D FORMAL -D SYNTHESIS --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_merge.sv rtl/igz_clus_close.sv rtl/igz_clus_earliest.sv rtl/igz_clus_record.sv build/proofs/12/igz_clus_table.sv
 proc -norom
 prep -flatten -top igz_clus_table
 

@@ -6,7 +6,7 @@
 # mapped to flops, because kept as memories at this build some bits were
 # taken for conflicting matches.
 [gold]
-read_slang --no-proc --best-effort-hierarchy -D FORMAL -D SYNTHESIS -G BEAMS=4 --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_table.sv
+read_slang --no-proc --best-effort-hierarchy -D FORMAL -D SYNTHESIS -G BEAMS=4 --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_merge.sv rtl/igz_clus_close.sv rtl/igz_clus_earliest.sv rtl/igz_clus_record.sv rtl/igz_clus_table.sv
 blackbox igz_clus_park*
 proc -norom
 prep -flatten -top igz_clus_table
@@ -14,7 +14,7 @@ memory_map
 
 [gate]
 exec -expect-return 0 -- python3 dv/mutants/proofs/mutate.py 12 build/proofs/12
-read_slang --no-proc --best-effort-hierarchy -D FORMAL -D SYNTHESIS -G BEAMS=4 --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv build/proofs/12/igz_clus_table.sv
+read_slang --no-proc --best-effort-hierarchy -D FORMAL -D SYNTHESIS -G BEAMS=4 --top igz_clus_table rtl/igz_pkg.sv rtl/igz_clus_park.sv rtl/igz_clus_merge.sv rtl/igz_clus_close.sv rtl/igz_clus_earliest.sv rtl/igz_clus_record.sv build/proofs/12/igz_clus_table.sv
 blackbox igz_clus_park*
 proc -norom
 prep -flatten -top igz_clus_table

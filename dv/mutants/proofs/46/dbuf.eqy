@@ -1,13 +1,13 @@
-# The extra pass writes full_nxt[BEAMS], which does not exist, and an
+# The extra pass writes full_nxt[CONTEXTS], which does not exist, and an
 # out-of-range write changes nothing. Proved on the four-beam test build.
 [gold]
-read_slang --no-proc -D FORMAL -D SYNTHESIS -G NCHAN=32 -G BEAMS=4 --top igz_dbuf rtl/igz_pkg.sv rtl/igz_ram_1p.sv rtl/igz_ram_2p.sv rtl/igz_dbuf.sv
+read_slang --no-proc -D FORMAL -D SYNTHESIS -G NCHAN=32 -G BEAMS=4 --top igz_dbuf rtl/igz_pkg.sv rtl/igz_ram_1p.sv rtl/igz_ram_2p.sv rtl/igz_dbuf_stage.sv rtl/igz_dbuf_lines.sv rtl/igz_dbuf.sv
 proc -norom
 prep -flatten -top igz_dbuf
 
 [gate]
 exec -expect-return 0 -- python3 dv/mutants/proofs/mutate.py 46 build/proofs/46
-read_slang --no-proc -D FORMAL -D SYNTHESIS -G NCHAN=32 -G BEAMS=4 --top igz_dbuf rtl/igz_pkg.sv rtl/igz_ram_1p.sv rtl/igz_ram_2p.sv build/proofs/46/igz_dbuf.sv
+read_slang --no-proc -D FORMAL -D SYNTHESIS -G NCHAN=32 -G BEAMS=4 --top igz_dbuf rtl/igz_pkg.sv rtl/igz_ram_1p.sv rtl/igz_ram_2p.sv build/proofs/46/igz_dbuf_stage.sv rtl/igz_dbuf_lines.sv rtl/igz_dbuf.sv
 proc -norom
 prep -flatten -top igz_dbuf
 
