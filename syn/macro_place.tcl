@@ -27,7 +27,7 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [string map {\\ ""} [$inst getName]]
-  if {[regexp {u_dbuf\.g_bank\[(\d+)\]\.g_side\[(\d+)\]} $name -> bank side]} {
+  if {[regexp {u_dbuf\.u_lines\.g_bank\[(\d+)\]\.g_side\[(\d+)\]} $name -> bank side]} {
     lappend bank_insts [list $bank $side $inst]
   } elseif {[regexp {u_box\.|u_snr\.} $name]} {
     lappend left_insts [list $name $inst]

@@ -1,5 +1,5 @@
 # LAYOUT BUILD
-PNR_DIR     = build/pnr/$(VARIANT)$(BEAMS_TAG)
+PNR_DIR     = build/pnr/$(VARIANT)$(BUILD_TAG)
 PNR_NETLIST = $(PNR_DIR)/synth/$(TOP).v
 PNR_PROOF   = $(PNR_DIR)/synth
 PNR_PROOF_HINTS = $(if $(SYNTH_CLOCK_GATE),$(PNR_PROOF)/hints,$(PNR_PROOF)/stages)

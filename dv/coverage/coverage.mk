@@ -5,5 +5,5 @@ PYTHON ?= python3
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) dv/coverage/run.py --variant stream,pkt --beams 1,4 --seed $(SEED) --jobs $(JOBS) \
+	$(PYTHON) dv/coverage/run.py --variant stream,pkt --beams 1,4 --tiers 1,4 --seed $(SEED) --jobs $(JOBS) \
 	    --random-start $(if $(TEST),--test $(TEST))

@@ -17,9 +17,11 @@ sys.path.insert(0, str(ROOT / "dv/tests"))
 
 from random_four_beam import random_case  # noqa: E402
 
-# Test list of each beam count. Four-beam rows run on the test4 build, which
-# tb_top and the system benches select by a define.
+# Test list of each beam count, and of the tiered build at one beam. Four-beam
+# rows run on the test4 build and tiered rows on testt, which tb_top and the
+# system benches select by a define.
 LISTS = {1: "dv/tests/tests.txt", 4: "dv/tests/tests4.txt"}
+TIERS_LIST = "dv/tests/tests_tiers.txt"
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "-Wno-fatal"]
 # Random start state of the top-level builds. The bound module clears the
@@ -40,7 +42,7 @@ UNIT_MAKE_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Seconds a row is expected to take where no earlier run has timed it. They
 # only order the work, longest first.
-GUESS = {"system": 300.0, "top4": 40.0, "top": 20.0, "unit": 15.0}
+GUESS = {"system": 300.0, "top4": 40.0, "topt": 40.0, "top": 20.0, "unit": 15.0}
 BUILD_PRIORITY = 1e6
 
 RTL_GLOB = "rtl/igz_*.sv"
@@ -63,12 +65,22 @@ def variant_define(variant):
     return f"+define+IGZ_VARIANT_{variant.upper()}"
 
 
-def beams_defines(beams):
-    return [f"+define+IGZ_BEAMS{beams}"] if beams > 1 else []
+# A build is a pair of beam and tier counts, of which one is always 1
+def build_defines(beams, tiers):
+    return ([f"+define+IGZ_BEAMS{beams}"] if beams > 1 else []) \
+        + ([f"+define+IGZ_TIERS{tiers}"] if tiers > 1 else [])
 
 
-def part_name(variant, beams):
-    return variant + (f" x{beams}" if beams > 1 else "")
+def build_tag(beams, tiers):
+    return str(beams) if beams > 1 else "t" if tiers > 1 else ""
+
+
+def part_name(variant, beams, tiers):
+    return variant + (f" x{beams}" if beams > 1 else "") + (f" {tiers} tiers" if tiers > 1 else "")
+
+
+def list_path(args, beams, tiers):
+    return Path(args.list_tiers if tiers > 1 else args.list4 if beams > 1 else args.list)
 
 
 class Build:
@@ -97,7 +109,8 @@ class Run:
         self.dat = None
         self.variant = "stream"
         self.beams = 1
-        self.part = None  # (variant, beams) of a top-level or system run
+        self.tiers = 1
+        self.part = None  # (variant, beams, tiers) of a top-level or system run
         self.kind = "unit"
         self.row = name
         self.zero_start = False
@@ -110,18 +123,17 @@ def read_list(path):
 
 # Rows are name, kind, variant ("-" where no top is simulated) and target.
 # Unit benches come from the single-beam list and the unit folders, top-level
-# and system rows from the list of each beam count.
-def collect(args, variants, beam_counts):
+# and system rows from the list of each build.
+def collect(args, variants, build_counts):
     builds = {}
     runs = []
-    lists = {beams: read_list(Path(args.list if beams == 1 else args.list4))
-             for beams in beam_counts}
-    listed = lists.get(1, [])
+    lists = {counts: read_list(list_path(args, *counts)) for counts in build_counts}
+    listed = lists.get((1, 1), [])
     unknown = [f"{row[0]} names the unknown variant '{row[2]}'"
                for rows in lists.values() for row in rows
                if row[2] != "-" and row[2] not in ("stream", "pkt")]
-    for beams in beam_counts:
-        path = Path(args.list if beams == 1 else args.list4)
+    for counts in build_counts:
+        path = list_path(args, *counts)
         if not path.exists():
             unknown.append(f"test list {path} is missing")
 
@@ -139,13 +151,13 @@ def collect(args, variants, beam_counts):
         builds[name] = build
         runs.append(Run(name, build))
 
-    # Top-level cases share one binary per variant and beam count
-    for beams in beam_counts:
-        rows = lists[beams]
-        tag = str(beams) if beams > 1 else ""
+    # Top-level cases share one binary per variant and build
+    for beams, tiers in build_counts:
+        rows = lists[(beams, tiers)]
+        tag = build_tag(beams, tiers)
         for variant in variants:
             variant_list = ROOT / f"rtl/igz_frb_{variant}.f"
-            defines = [variant_define(variant)] + beams_defines(beams)
+            defines = [variant_define(variant)] + build_defines(beams, tiers)
             top_rows = [row for row in rows if row[1] == "top" and row[2] == variant]
             if top_rows:
                 top = Build(f"tb_top_{variant}{tag}", "tb_top",
@@ -157,24 +169,33 @@ def collect(args, variants, beam_counts):
                     plusargs = [word for word in words if word.startswith("+")]
                     cases = [word for word in words if not word.startswith("+")]
                     run = Run(row[0], top, plusargs, cases[0] if cases else None)
-                    run.kind = "top4" if beams > 1 else "top"
+                    run.kind = "top4" if beams > 1 else "topt" if tiers > 1 else "top"
                     run.variant = variant
                     run.beams = beams
-                    run.part = (variant, beams)
+                    run.tiers = tiers
+                    run.part = (variant, beams, tiers)
                     runs.append(run)
 
-            # Full-design benches with a top of their own
+            # Full-design benches with a top of their own. Rows of one bench
+            # that differ only in plusargs share its binary.
+            system_builds = {}
             for row in rows:
                 if row[1] == "system" and row[2] == variant:
-                    folder, _, top_name = row[3].partition(":")
-                    build = Build(row[0], top_name or "(none)",
-                                  [variant_list, ROOT / folder / "files.f"], defines=defines)
-                    builds[row[0]] = build
-                    run = Run(row[0], build)
+                    words = row[3].split()
+                    bench = words[0] if words else ""
+                    folder, _, top_name = bench.partition(":")
+                    build = system_builds.get(bench)
+                    if build is None:
+                        build = Build(row[0], top_name or "(none)",
+                                      [variant_list, ROOT / folder / "files.f"], defines=defines)
+                        builds[row[0]] = build
+                        system_builds[bench] = build
+                    run = Run(row[0], build, words[1:])
                     run.kind = "system"
                     run.variant = variant
                     run.beams = beams
-                    run.part = (variant, beams)
+                    run.tiers = tiers
+                    run.part = (variant, beams, tiers)
                     runs.append(run)
 
     every_row = [row for rows in lists.values() for row in rows]
@@ -269,8 +290,8 @@ def run_one(run, out_dir, seed, timeout):
     if run.case is not None:
         bundle = run_dir / "bundle"
         gen_log = out_dir / "logs" / f"{run.name}.gen.log"
-        # A four-beam draw the model refuses is drawn again, as make test does
-        if run.case.startswith("random:") and run.beams > 1:
+        # A four-beam or tiered draw the model refuses is drawn again, as make test does
+        if run.case.startswith("random:") and (run.beams > 1 or run.tiers > 1):
             attempts = [run_dir / f"random_{attempt}.json" for attempt in range(6)]
         elif run.case.startswith("random:"):
             attempts = [["--random", run.case.split(":", 1)[1]]]
@@ -278,7 +299,10 @@ def run_one(run, out_dir, seed, timeout):
             attempts = [["--case", ROOT / run.case]]
         for attempt, source in enumerate(attempts):
             if isinstance(source, Path):
-                draw = random_case(int(run.case.split(":", 1)[1]), run.variant, attempt)
+                draw_case = random_case
+                if run.tiers > 1:
+                    from random_tiers import random_tier_case as draw_case
+                draw = draw_case(int(run.case.split(":", 1)[1]), run.variant, attempt)
                 source.write_text(json.dumps(draw, indent=1) + "\n")
                 source = ["--case", source]
             gen = [sys.executable, "-m", "igz_model", "gen"] + source + ["--seed", str(seed),
@@ -560,8 +584,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=str(ROOT / LISTS[1]))
     parser.add_argument("--list4", default=str(ROOT / LISTS[4]))
+    parser.add_argument("--list-tiers", default=str(ROOT / TIERS_LIST))
     parser.add_argument("--beams", default="1",
-                        help="beam counts whose lists are run, separated by commas")
+                        help="beam counts whose lists are run at one tier, separated by commas")
+    parser.add_argument("--tiers", default="1",
+                        help="tier counts whose lists are run, separated by commas; "
+                             "4 runs the tiered list at one beam")
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"))
     parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
     parser.add_argument("--variant", default="stream,pkt",
@@ -597,7 +625,17 @@ def main():
         print(f"unknown beam count in '{args.beams}', want {' or '.join(map(str, LISTS))}")
         print("0 passed, 1 failed")
         return 1
-    builds, runs, others, unknown = collect(args, variants, beam_counts)
+    try:
+        tier_counts = [int(word) for word in args.tiers.split(",")]
+    except ValueError:
+        tier_counts = []
+    if not tier_counts or any(tiers not in (1, 4) for tiers in tier_counts):
+        print(f"unknown tier count in '{args.tiers}', want 1 or 4")
+        print("0 passed, 1 failed")
+        return 1
+    build_counts = [(beams, 1) for beams in beam_counts if 1 in tier_counts]
+    build_counts += [(1, tiers) for tiers in tier_counts if tiers > 1]
+    builds, runs, others, unknown = collect(args, variants, build_counts)
     problems += unknown
     known = {row[0]: " ".join(row[1:]) for row in read_table(Path(args.known))} \
         if Path(args.known).exists() else {}
@@ -618,7 +656,7 @@ def main():
     for build in [build for build in builds.values() if build.random_start]:
         shortest = min((run for run in runs if run.build is build), key=guess)
         extra = Run(shortest.name + "_zero_start", build, shortest.plusargs, shortest.case)
-        for field in ("kind", "variant", "beams", "part", "row"):
+        for field in ("kind", "variant", "beams", "tiers", "part", "row"):
             setattr(extra, field, getattr(shortest, field))
         extra.zero_start = True
         runs.append(extra)
@@ -690,9 +728,9 @@ def main():
     per_file = figures(points, files, excluded)
     table, line_pct, branch_pct = report(per_file, out_dir)
 
-    # Each variant and beam count on its own, over the files of its build
+    # Each variant and build on its own, over the files of its build
     part_rows = []
-    parts = [(variant, beams) for beams in beam_counts for variant in variants]
+    parts = [(variant, beams, tiers) for beams, tiers in build_counts for variant in variants]
     for part in parts:
         part_dats = [str(run.dat) for run in runs if run.part == part and run.dat]
         label = part_name(*part)
@@ -701,7 +739,7 @@ def main():
         if not part_dats:
             problems.append(f"part {label}: no coverage data")
             continue
-        tag = part[0] + (str(part[1]) if part[1] > 1 else "")
+        tag = part[0] + build_tag(part[1], part[2])
         part_dat = out_dir / f"merged_{tag}.dat"
         part_dat.unlink(missing_ok=True)
         code, _ = call(["verilator_coverage", "--write", part_dat] + part_dats,

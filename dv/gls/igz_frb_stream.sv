@@ -4,7 +4,8 @@ module igz_frb_stream
 #(
     parameter int unsigned NCHAN   = TEST_NCHAN,
     parameter int unsigned NDM_MAX = TEST_NDM,
-    parameter int unsigned BEAMS   = 1
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 1
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -43,19 +44,26 @@ module igz_frb_stream
     output logic [  BEAMS-1:0] o_trig
 );
 
-  // The netlist is synthesized at the test build of its beam count (test or
-  // test4), and its parameters are fixed.
+  // The netlist is synthesized at the test build of its beam and tier counts
+  // (test, test4 or testt), and its parameters are fixed.
   localparam int unsigned NDM_BUILT = (BEAMS > 1) ? TEST4_NDM : TEST_NDM;
+`ifdef IGZ_TIERS4
+  localparam int unsigned TIERS_BUILT = 4;
+`else
+  localparam int unsigned TIERS_BUILT = 1;
+`endif
 
   initial
-    if (NCHAN != TEST_NCHAN || NDM_MAX != NDM_BUILT)
+    if (NCHAN != TEST_NCHAN || NDM_MAX != NDM_BUILT || TIERS != TIERS_BUILT)
       $fatal(
           1,
-          "netlist is the %0d/%0d build, bench asks for %0d/%0d",
+          "netlist is the %0d/%0d build at %0d tiers, bench asks for %0d/%0d at %0d tiers",
           TEST_NCHAN,
           NDM_BUILT,
+          TIERS_BUILT,
           NCHAN,
-          NDM_MAX
+          NDM_MAX,
+          TIERS
       );
 
   igz_frb_stream_gates u_gates (

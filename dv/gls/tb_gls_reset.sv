@@ -6,6 +6,10 @@ module tb_gls_reset
 `ifdef IGZ_BEAMS4
     parameter int unsigned NDM_MAX = TEST4_NDM,
     parameter int unsigned BEAMS   = 4
+`elsif IGZ_TIERS4
+    parameter int unsigned NDM_MAX = TEST_NDM,
+    parameter int unsigned BEAMS   = 1,
+    parameter int unsigned TIERS   = 4
 `else
     parameter int unsigned NDM_MAX = TEST_NDM,
     parameter int unsigned BEAMS   = 1
@@ -25,6 +29,9 @@ module tb_gls_reset
   igz_tb_harness #(
       .NCHAN  (NCHAN),
       .NDM_MAX(NDM_MAX),
+`ifdef IGZ_TIERS4
+      .TIERS  (TIERS),
+`endif
       .BEAMS  (BEAMS)
   ) u_harness ();
 
