@@ -68,7 +68,7 @@ reset_cycles: 2
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
-budget_wall_s: 3600
+budget_wall_s: 7200
 $extra_keys
 JOB
 
