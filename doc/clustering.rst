@@ -32,6 +32,28 @@ The earliest first time among open clusters, with its entry, comes from a
 separate two-stage tree that always runs. It serves the early close and the
 horizon, and both wait until it has caught up with the last table write.
 
+The unit and its table are split into sub-units, each in a file of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-unit
+     - contents
+   * - ``igz_clus_storm``
+     - storm detector, with one state per beam
+   * - ``igz_clus_horizon``
+     - searched time, trial positions and horizon of each tier (four tiers only)
+   * - ``igz_clus_table``
+     - cluster table, friend compare, merge set, control and beam banks
+   * - ``igz_clus_merge``
+     - member compare and merge trees (stages A to C)
+   * - ``igz_clus_close``
+     - fire, close and truncate decision at a batch end
+   * - ``igz_clus_earliest``
+     - earliest-first tree
+   * - ``igz_clus_record``
+     - record fields of a closed cluster
+
 Synthesized alone for the slow corner, the unit meets the 10.4 ns clock by
 the synthesis estimate of the layout, at about 100,000 cells, 13,500 of them
 flops. Most of the area is flop storage: the table, the release queue, the
@@ -366,6 +388,165 @@ parked. ``o_storm`` and ``o_ev`` have one entry per beam. Apart from
 ``trigger``, every event belongs to the beam being swept, so only trigger
 events of several beams can fire in one cycle.
 
+Tiers
+-----
+
+At ``TIERS = 4`` one cluster table, one release queue and one candidate FIFO
+serve every tier, and the unit has no parked contexts. Sweeps of the tiers
+arrive one at a time, each framed by its own batch start and end events, and
+the hits and batch tags carry the tier ``k``. Hit and batch times
+(``tags.t``, ``hit.t``) are in samples of their tier. The rules above apply
+on common axes with the changes below. Under a one-tier plan, once the
+clusters of earlier plans have closed, the unit behaves as at ``TIERS = 1``.
+
+Common axes
+~~~~~~~~~~~
+
+A hit of tier ``k`` at tier time ``t`` and trial ``d`` is placed at
+
+.. code-block:: text
+
+   tau = ((t << k) + 2^k - 1) mod 2^32     (decimated samples)
+   r   = ((DM0_k + d) << k) - DM0_0        (one-tier trials, signed)
+
+``DM0_k`` comes from the plan copied at the last switch. Everywhere above,
+the hit's time is ``tau`` and its DM is ``r``, so a cluster's first and last
+times are in decimated samples and its DM range (``r_lo`` to ``r_hi``) is in
+one-tier trials. A cluster also keeps ``h``, the highest tier among its
+members. A new cluster takes the hit's tier, and a merged cluster the highest
+``h`` of ``M`` and the hit's tier.
+
+Friend rule. The hit's own windows ``W_k = W << k`` and ``DMWIN_k = DMWIN <<
+k`` replace ``W`` and ``DMWIN``:
+
+.. code-block:: text
+
+   notafter(first - W_k, tau)
+   notafter(tau, last + W_k)
+   r + DMWIN_k >= r_lo
+   r <= r_hi + DMWIN_k
+
+Best member. Member ``a`` is better than member ``b`` when ``snr_a >
+snr_b``, or the S/N is equal and ``before(tau_a, tau_b)``, or both are equal
+and ``r_a < r_b``, or all three are equal and ``k_a < k_b``. Two hits of one
+tier never share ``tau`` and ``r``, so the order is total.
+
+Searched time
+~~~~~~~~~~~~~
+
+The unit holds the plan's tier count ``n`` (0 before the first switch) and,
+for each tier, a searched time ``S_k``. Tier ``k`` is bounded when ``k <
+n``. An unbounded tier counts as searched without limit: every test against
+its ``S_k`` below holds.
+
+At the batch end event of tier ``k`` with batch time ``T``, before step 1 of
+*Batch end*:
+
+.. code-block:: text
+
+   S_k = (((T + 4) << k) - 1) mod 2^32
+
+which is the last decimated sample of the batch.
+
+Plan switch. The unit also copies ``n`` and every ``DM0_k``. Let ``n_old`` be
+the count held before, and ``P = (T << k) mod 2^32`` for the batch time ``T``
+and tier ``k`` of the switching event. Every tier with ``n_old <= k < n``
+starts with ``S_k = P - 1``, so its first batch is the first that can give it
+hits. A tier that stays keeps its ``S_k``, and a tier that the new plan drops
+is unbounded from the switch on, so its clusters fire and close at the next
+batch end. The switch is applied before the switching event itself.
+
+Waiting tier
+~~~~~~~~~~~~
+
+A cluster waits on tier ``k_c``, the coarsest tier that can still send it a
+member. With ``L_j = (DM0_j << j) - DM0_0`` the lowest position of tier
+``j``:
+
+.. code-block:: text
+
+   k_c = h + 1   if h + 1 < n and r_hi + (DMWIN << (h + 1)) >= L_(h+1)
+   k_c = h       otherwise
+
+``k_c`` is formed at each batch end from the cluster as it is then and the
+plan held.
+
+Batch end
+~~~~~~~~~
+
+At every batch end event, of any tier, steps 1 and 2 test every open cluster
+against its own waiting tier:
+
+1. Fire. An unfired cluster fires when ``notafter(first + (W << k_c),
+   S_(k_c))``.
+2. Close. A cluster closes when ``notafter(last + (W << k_c), S_(k_c))``.
+   Every other open cluster with ``((last - first) mod 2^32) + 1 >=
+   SPAN_MAX`` closes with ``TRUNCATED`` and fires if it has not fired.
+
+``SPAN_MAX`` and the early close of a full table work in decimated samples,
+as above. Steps 3 and 4 are unchanged, except for the horizon:
+
+.. code-block:: text
+
+   H = earliest of S_k + 1   over the bounded tiers
+   H = earliest(H, first)    for the earliest first time of the open clusters
+   H = earliest(H, storm start) during a storm
+
+A later hit of tier ``k`` comes from a batch after its last swept one, so
+its ``tau`` is after ``S_k``, and records never go backward across the
+tiers. With ``n = 1``, ``H`` is the ``T + 4`` of a one-tier plan.
+
+Storm and release
+~~~~~~~~~~~~~~~~~
+
+The storm detector counts every sweep as a batch, whatever its tier. A storm
+takes as its start time ``((T << k) + 2^k - 1) mod 2^32``, the ``tau`` of
+lane 0 of the batch in which it starts, with the counter and epoch bit of
+that batch's start event and its tier ``k``.
+
+Release key. Records are ordered by
+
+.. code-block:: text
+
+   key = (time, r, tier, storm bit)
+
+where ``time`` is the best member's ``tau`` (storm record: its start time),
+``r`` the best member's position (storm record: 0), and ``tier`` the best
+member's tier (storm record: the tier of its start batch). Keys compare time
+with ``before``, then ``r`` as a signed number, then the tier, then the storm
+bit.
+
+Record fields
+~~~~~~~~~~~~~
+
+A cluster record gives the best member's tier, its trial ``d`` within the
+tier, its width code (in samples of its tier), S/N, counter, ``FILL`` and
+epoch bit, and the cluster's size. Its lowest and highest DM are ``r_lo``
+and ``r_hi``, each clipped to 0..8,191. A storm record gives the tier of its
+start batch, and its other fields are those of a one-tier storm record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat, bits
+     - field
+   * - 0, 62:61
+     - tier
+   * - 1, 49:40 and 39:37
+     - lowest DM, bits 9:0 and 12:10
+   * - 1, 59:50 and 62:60
+     - highest DM, bits 9:0 and 12:10
+
+The other bits are those of the one-tier record. The candidate FIFO stores
+the tier and the high position bits only at ``TIERS = 4``.
+
+Trigger and timing
+~~~~~~~~~~~~~~~~~~
+
+``o_trig`` is one bit and follows *Trigger*. ``o_trig_pending`` covers the
+clusters of every tier. A batch end takes one cycle more in the table, which
+forms ``k_c`` of every entry in a register stage of its own.
+
 Ports
 -----
 
@@ -534,3 +715,35 @@ events per beam.
    * - ``beams random``
      - three runs of 120 rounds with random pulses, noise, storms, plan
        changes, skipped sweeps, backpressure and sink stalls
+
+The tiered cases run on a ``TIERS = 4`` unit of their own in the same
+testbench, against a reference model of the rules of *Tiers* written from
+this note. The plan has four tiers of 16 trials, each continuing the one
+below. Records, triggers, the pending and storm flags and every event count
+are compared as above, and after directed sweeps the records released so far
+must match the model's. Every record must also carry a counter not below the
+one before it, since the counters follow the decimated time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - ``tiers each tier``
+     - a pulse in each tier on its own
+   * - ``tiers boundary``
+     - a pulse at each tier boundary, seen by both tiers at one time, as one
+       cluster
+   * - ``tiers same time``
+     - pulses of all four tiers at nearly the same time, with the sink free
+       and stalled
+   * - ``tiers switch drop``
+     - a switch to one tier with an open tier-3 cluster, then back to four
+       tiers with a tier-0 pulse at the switch
+   * - ``tiers overlap``
+     - hits of tiers 0 and 1 at the same time, position and S/N
+   * - ``tiers storm``
+     - a storm fed by the sweeps of every tier
+   * - ``tiers random``
+     - three runs of 200 tier-0 batches with random pulses and noise in
+       every tier, plan changes between one and four tiers, and backpressure

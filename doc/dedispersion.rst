@@ -8,6 +8,11 @@ stages incoming samples and holds the per-channel delay lines,
 adds the channels of each trial. A sweep visits every trial DM of the
 active plan once for one batch.
 
+``igz_dbuf`` is built from two sub-modules. ``igz_dbuf_stage`` holds the
+staging slots, the batch tags and the choice of the next batch to sweep,
+and copies that batch out of staging. ``igz_dbuf_lines`` holds the
+delay-line banks and the read pipeline that forms the windows.
+
 Time is counted in decimated samples. Batch ``m`` is the ``m``-th batch
 written into the delay lines since reset. Its four samples are lanes
 ``k = 0..3``, with lane ``k`` the sample whose time ``t`` has
@@ -119,8 +124,9 @@ after reset until a plan has been loaded, so the first sweep after reset
 always runs up.
 
 The reference model must follow this order, because the order of hits
-within a batch decides which cluster a hit joins. With four beams every
-sweep runs up instead (see `Four beams`_).
+within a batch decides which cluster a hit joins. With four beams, and
+with a plan of several tiers, every sweep runs up instead (see `Four
+beams`_ and `Tiers`_).
 
 Accumulator rule. Each accumulator holds ``COEF[c] * (DM0 + d)`` for the
 trial in use. After each use it steps to the next trial of the same sweep
@@ -306,6 +312,83 @@ Events
      - high in the cycle after each cycle in which a sample was offered
        while staging was full
 
+Time-scrunching
+---------------
+
+In a build with ``TIERS = 4``, ``igz_scr`` sits between ``igz_rfi`` and
+``igz_dbuf`` and forms the samples of tiers 1 to 3 from the cleaned tier-0
+samples, as *Time-scrunching* in the interface specification defines them.
+Tier-0 channels pass through one per cycle, unchanged. At ``TIERS = 1`` the
+unit is not built and rfi feeds dbuf directly.
+
+Sums. We keep the running sums of each channel in one word of a two-port RAM,
+``NCHAN`` words deep (a 256 x 32 macro at the full build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 4:0
+     - tier-1 sum of up to 2 samples, signed
+   * - 10:5
+     - tier-2 sum of up to 4 samples, signed
+   * - 17:11
+     - tier-3 sum of up to 8 samples, signed
+
+Each tier-0 channel reads its word when it is accepted and writes it back two
+cycles later with its ``q`` added. A sum is cleared by the first sample of a
+tier sample (``t mod 2^k = 0``), so the RAM needs no reset and its contents
+at power-up are never used. The fill and restart flags, the epoch, the count
+and the time are common to all channels and are held in registers.
+
+Passes. A tier-0 sample with ``t mod 2^k = 2^k - 1`` completes a sample of
+tier ``k``. After its last channel, one pass follows for each completed tier
+that the plan of its epoch contains, in ascending tier order. A pass reads
+the sums of one tier, one channel per cycle, and requantizes them with the
+multiplication by 181 done by shift and add. While passes are issued,
+``o_samp_ready`` is low and rfi holds its next sample. With four tiers there
+are seven passes per eight decimated samples, which adds ``7 x NCHAN``
+cycles to the ``8 x NCHAN`` of tier 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``t mod 8``
+     - passes with four tiers
+   * - 0, 2, 4, 6
+     - none
+   * - 1, 5
+     - tier 1
+   * - 3
+     - tiers 1, 2
+   * - 7
+     - tiers 1, 2, 3
+
+Tier time. The unit counts the wraps of ``t`` in three bits and gives tier-k
+samples the time ``floor(t_ext / 2^k) mod 2^32``, where ``t_ext`` is ``t``
+extended by the wrap count. The tier count is copied from ``PLAN_TIERS``
+when the first sample of a new epoch arrives. Norm switches plans only at
+times that keep every tier sample within one epoch (see *Plans and
+decimation groups* in the front-end notes).
+
+Pipeline. A channel is issued (RAM read) in the cycle it is accepted, or in
+a pass cycle. The RAM output goes into a register, the next stage forms the
+new sums or the scaled tier sum, and the last one shifts, clips and writes
+an output FIFO of eight entries. A channel is issued only when a FIFO place
+is free for it after the channels in flight, so dbuf's backpressure holds
+the input and the passes but never the pipeline. A tier-0 channel can leave
+four cycles after it was accepted.
+
+The unit testbench (``dv/unit/scr``) runs ``igz_scr`` at the test build with
+four tiers. Its reference forms the tier sums and the requantization from
+the interface specification with plain integer division, and every output
+channel is compared with it bit by bit. The input has random gaps, the
+output random backpressure, and the plan switches from four tiers to one
+and back, then at random between one and four tiers on aligned times. The
+bench resets the unit in mid-traffic and during a pass, and runs a stream
+across the wrap of ``t``.
+
 Four beams
 ----------
 
@@ -357,6 +440,76 @@ of every write phase. Nothing multiplies, and the plan load takes the
 cycles of one beam. A sweep takes ``CPS + 4 + 16 NDM`` cycles as before,
 4,164 at the full four-beam build with ``NDM = 256``.
 
+Tiers
+-----
+
+With ``TIERS = 4`` the block searches up to four tiers, each on samples
+``2^k`` decimated samples long. To the dedispersion core a tier is a
+context like a beam of the four-beam build. Each tier has four staging
+slots and a region of every delay line, and a sweep covers one batch of
+one tier. Its ``tags.tier`` travels with the beats, and ``dm`` and ``t``
+are counted in the tier's own trials and samples. The units take the
+same ``TIERS`` parameter. At ``TIERS = 1`` the tier logic is not built.
+
+Staging. The staging RAMs hold ``4 * TIERS`` slots, at address ``{tier,
+slot, channel}``, and the samples of a tier arrive whole, one tier
+sample after another. A tier whose four slots are staged holds ready low
+when its next sample arrives, so every sample behind that one waits.
+Time-scrunching makes at most one pass per tier per
+decimated sample, so this happens only when the sweeps fall behind.
+
+Sweep order. Batches are swept in the order in which they complete. We
+keep an order queue of ``4 * TIERS`` entries, pushed with the tier of each
+batch that completes and popped at ``i_sweep_start``. The passes of one
+decimated sample arrive in ascending tier, so batches that one decimated
+sample completes are swept in ascending tier, as the specification asks.
+No tier batch straddles a plan switch, so every old-epoch batch
+completes, and is swept, before the first new-epoch one. ``o_slot_free``
+stays low at ``TIERS = 4``.
+
+Regions. Tier ``k`` owns ``REGION_k`` samples of every channel, from word
+``word_base`` of the plan on, and has its own 9-bit word pointer. The
+region holds a power of two of words, so the pointer wraps under a mask:
+
+.. code-block:: text
+
+   R     = REGION_k / 4                    words of the region
+   write = word_base + (n mod R)
+   s     = (4n - D) mod 2048               as for one tier
+   w0    = word_base + (s[10:2] mod R)
+   w1    = word_base + (s[10:2] + 1 mod R)
+
+The bases and masks are taken from ``i_plan`` at the first sweep of a new
+epoch. The shadow plan then holds the plan being switched to, while the
+old-epoch sweeps before it keep the table of their own plan. Validation
+keeps every delay of tier ``k`` at most ``REGION_k - 8``, so a sweep of
+the tier's batch ``n`` reads only words ``n - (R - 2) .. n`` of its
+region, and word ``n + 1``, the next one the tier writes, is written only
+after that sweep's last read. A switch that moves the regions leaves
+unrelated data in the new ones, which the blanking of each tier covers.
+
+Trial order. A plan of one tier keeps the serpentine order of one beam,
+with the accumulators stepping across sweeps, so a one-tier plan with
+``REGION_0 = 2048`` is searched as at ``TIERS = 1``. With two or more
+tiers every sweep runs up from trial 0 to ``NDM_k - 1`` of its tier, and
+the accumulators are loaded at each sweep from a base RAM.
+
+Base RAM. It holds ``COEF[c] * DM0_k`` for every tier and channel, one
+word per round and tier (``4 * 16`` words of ``NENG * 28`` bits behind
+``igz_ram_1p``, seven 256 x 64 macros side by side at the full build, of
+which only a quarter of the rows are used). The plan load reads ``COEF``
+once and runs the shift-and-add once per planned tier, with ``DM0_k``,
+and the last step of each tier's pass writes that tier's 16 words. In
+the write phase of a sweep ``igz_dly`` reads the 16 words of the sweep's
+tier and copies them into the accumulators. The RAM output is registered
+before the copy, so the load ends 19 cycles after ``o_sweep_start``,
+inside the write phase of every build. An assertion checks that no read
+of the sweep comes before it.
+
+Switch time. The plan load takes ``NCHAN + 2 + 256 T`` cycles for a plan
+of ``T`` tiers, 1,282 cycles at the full build with four tiers. A sweep
+of tier ``k`` takes ``CPS + 4 + 16 NDM_k`` cycles, as for one tier.
+
 Verification
 ------------
 
@@ -392,6 +545,30 @@ instance at the full four-beam build (256 channels, ``NDM = 256`` per
 beam) is fed one spectrum per beam every 6,144 cycles, the beams in turn,
 with delays of at most 12 samples. It measures the sweep length and the
 occupancy over 16 sweeps, and its output is checked the same way.
+
+A fifth instance at the testt build (32 channels, 64 trial rows, four
+tiers) runs alongside as well. Its source is a model of time-scrunching:
+each decimated sample leaves as a tier-0 sample, followed in ascending tier
+by the planned tiers whose samples it completes, each scrunched from the
+tier-0 values with the factors of the specification. Plan switches wait for
+a multiple of ``4 * 2^(T-1)`` decimated samples, and the shadow plan
+changes before the switch, as an accepted plan does, so old-epoch sweeps
+run while ``i_plan`` already shows the next plan. The bench checks every
+beat bit-exactly against its own copy of each tier's input, with the trial
+order of the plan (serpentine for one tier, upward otherwise), and checks
+that every sweep takes the oldest completed batch of any tier. A sample is
+undefined when its window reaches back before the first batch of its tier
+under the batch's plan or since reset. The sequence is:
+
+* four tiers with regions of 256, 256, 512 and 1,024 samples and the host's
+  ``DM0`` chain, with random gaps and random ``i_snr_ready``,
+* one tier with ``REGION_0 = 2048`` and 32 trials, whose sweeps alternate,
+* four tiers with regions of 1,024, 512, 256 and 256 samples, each tier at
+  its deepest delay (1,016, 504, 248 and 248) over more than one lap of
+  every region, with staging filled behind ``i_snr_ready`` first,
+* two tiers with regions of 512 and 1,024 samples and 32 and 16 trials,
+* a reset in a sweep, after which the tier grids start again at a multiple
+  of 32 decimated samples.
 
 An assertion in ``igz_dbuf`` checks the old-epoch rule at one and at four
 beams, in every bench that contains the unit. Once a sweep has started, no
@@ -461,6 +638,17 @@ sample stream, so the one-bit epoch stays unambiguous over several switches.
      - 4,164 (budget 4,192)
    * - full four-beam build occupancy
      - 67.77% (target at most 70%)
+   * - testt samples checked bit-exactly
+     - 57,850 (62,418 more reach back before their plan or reset and are
+       undefined)
+   * - testt batches per tier
+     - 953, 424, 176 and 88 for tiers 0 to 3
+   * - testt sweeps checked against completion order
+     - 1,635, with 1,108 changes of tier
+   * - testt down sweeps of the one-tier plan
+     - 52
+   * - testt whole sweeps checked at the deepest delay
+     - 298, 164, 76 and 7 for tiers 0 to 3
 
 The pointer rule is proved by SymbiYosys on ``igz_dbuf`` at the test build
 (``dv/formal/dbuf``, job ``dbuf``) and at the test4 build (job ``dbuf4``).
@@ -476,3 +664,19 @@ proofs use PDR and are unbounded, so they cover the word wrap. Removing
 the single-RAM rule for aligned windows gives a counterexample in both
 jobs, and addressing a read with another beam's region one in the
 four-beam job.
+
+The tiers job (``dbuft``) proves the same two properties at the testt build
+with four tiers. The harness shows one of two plans in every cycle, with
+regions of 256, 256, 512 and 1,024 samples or of 1,024, 512, 256 and 256,
+so a plan switch moves and resizes every region. It follows the plan that
+the buffer takes at the first sweep of each epoch and bounds each sweep's
+delays by that plan's region of the swept tier less 8. PDR did not finish
+this job in 20 minutes, so it is proved by k-induction of depth 4 with
+lemmas in the harness. The lemmas tie the write phase to the copy
+pipeline, the write pointer of the swept tier to the sweep's word ``n``,
+and the region table and the sweep's base and mask to the plan taken, and
+they are proved with the properties. Two planted changes were tried on a
+copy: a pair index that does not wrap in its region, and delays allowed 4
+samples past the plan rule. Each fails the induction step on the read
+property, so the job fails, although depth 4 is too short for a
+counterexample from reset.

@@ -407,9 +407,8 @@ changes, and against the budgets. Test names are those of
 Packet deadlines and requantization dither
 ------------------------------------------
 
-Two changes since the four-beam build were reviewed in the same way by one
-reviewer with no part in them, working from the interface specification and
-the normalization note alone. The first row is the fault that started the
+Two changes since the four-beam build were reviewed apart from their
+design, from the interface specification and the normalization note alone. The first row is the fault that started the
 deadline change. The review then found RV-1 to RV-8.
 
 .. list-table::
@@ -506,3 +505,130 @@ deadline change. The review then found RV-1 to RV-8.
      - The normalization note now says that the floor of ``d >> 12`` takes
        this back on average. No logic change.
      - none needed
+
+Tiered search
+-------------
+
+The plan of the tiered search was reviewed in the same way by one reviewer
+with no part in it. The engine-time, pass-rate and tier-0 wait budgets held
+in the cases worked. Test names are those of ``dv/tests/tests_tiers.txt``;
+``make test TIERS=4 TEST=name`` runs one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TS-1
+     - With a clusterer per tier, a tier-3 record whose best member ends at
+       decimated sample 999 leaves only after tier 3's next sweep, long
+       after a tier-0 record at sample 1,000 has left. Counters go backward
+       in ordinary operation, and the order across tiers depends on read-out
+       timing that no transaction-level model can follow.
+     - high
+     - One cluster table, release queue and FIFO for every tier, on common
+       axes (decimated time and one-tier trial position). The horizon is the
+       earliest of every planned tier's searched time + 1 and the earliest
+       open first time. Sweeps go in batch completion order, so the model
+       follows the hit order without knowing cycle timing.
+     - ``tier_same_time``, ``tier_same_time_stall``, ``tier_backpressure``,
+       ``tier_pkt_same_time_stall``; the clus unit bench; the release-order
+       check of the clusterer with tiers, bounded at 29 cycles in
+       ``make formal`` and 35 in ``make formal-long``, which reaches a
+       release only with plans of two tiers
+   * - TS-2
+     - A tier-3 cluster opens near the end of an old-epoch batch and the host
+       switches to one tier. Tier 3 never sweeps again, so the cluster never
+       fires or closes and holds every later record. A switch inside a tier-3
+       batch also leaves it partial.
+     - medium
+     - Tier grids are fixed to the sample time, a switch with tiers on either
+       side waits for a multiple of ``4 x 2^(T-1)`` samples, and a dropped
+       tier counts as searched without bound from the switch.
+     - ``tier_switch_414``, ``tier_pkt_switch_414``, ``tier_switch_424``,
+       ``tier_switch_add``; the ``norm_tiers`` and ``scr`` unit benches
+   * - TS-3
+     - DMWIN 2 and W 4 with tier 0 ending at trial 255: a bright pulse at the
+       boundary hits tier 0 and tier 1 at once. Clustering per tier fires
+       twice, eight periods apart, with two records.
+     - medium
+     - The friend rule works on common axes with the hit's own windows, and a
+       cluster near or across a boundary fires and closes on the coarser
+       tier's searched time.
+     - ``tier_boundary``, ``tier_pkt_boundary``
+   * - TS-4
+     - A tier-3 largest delay of 1,023 does not fit a region of 1,024, so the
+       deepest reach first advertised cannot be planned, and 256 trials per
+       tier reach only about 2,480 samples because tier 1's region caps the
+       coefficients.
+     - low
+     - The ceiling is given as ``(1024 - 8) x 8 = 8128`` samples, with an
+       example plan that reaches 7,976 (trials 160, 80, 240 and 480).
+     - ``tier_limits``, ``tier_delay_limit``, ``tier_region_wrap`` (a plan
+       at the ceiling), ``tier_deep``; the regs unit bench (the example plan
+       at the full build)
+
+A review of the tiered RTL against the interface specification, made apart
+from its design, found one fault, and runs of the model found two weaknesses
+of the plan. A later review of the clusterer found a third (TS-8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TS-5
+     - A one-tier plan on the tiered build, or a switch from four tiers to
+       one while tiers 1 to 3 are blanked: ``STATUS.BLANK`` and
+       ``STATUS[23:21]`` stay high for good, because the bits of tiers that
+       are never swept were set at reset or left set.
+     - medium
+     - The S/N stage sets every tier's bit at a switch and masks the bits of
+       tiers outside the plan in force.
+     - ``one_tier_status_blank``, ``tier_drop_status_blank``, the snr unit
+       bench
+   * - TS-6
+     - The input stops just after a tier-0 pulse. The cluster fires, but its
+       record waits in the release queue until tier 3 has swept the batch
+       that holds the pulse's time, and the watchdog makes no more fills
+       once no cluster is pending, so the record leaves only when input
+       resumes.
+     - low
+     - None in this build. The record is kept and leaves in order when data
+       flows again. Listed as a known issue.
+     - ``tier_input_stop``, which expects the record to wait
+   * - TS-7
+     - Many hits in every tier (the random tiered cases) hold records of
+       tiers 0 to 2 behind tier 3's searched time, and the release queue of
+       16 drops some of them (up to a quarter of the records in the densest
+       draws).
+     - low
+     - None in this build. Drops are counted and flagged with ``OVERFLOW``,
+       as for a full queue at one tier. Listed as a known issue.
+     - ``tier_queue_burst``, ``tier_queue_span``, ``tier_queue_backpressure``,
+       ``tier_pkt_queue_burst`` and ``tier_pkt_queue_span``, which drop records from the queue at
+       the top level; the clus unit bench, whose random tiered runs drop a
+       few records against its reference. The tiered random draws of seeds
+       1 to 8 reach no queue drop
+   * - TS-8
+     - Four tiers of 16 trials starting at trials 0, 8, 12 and 14, W 4 and
+       DMWIN 9. Tier-0 hits at trials 14 and 15 and a tier-2 hit at trial 0
+       (position 48) at one time are friends by the friend rule, but the
+       tier-0 cluster waits only on tier 1 and closes at tier 1's sweep.
+       Tier 2's sweep then opens a second cluster, so one pulse gives two
+       triggers and two records. It needs a plan off the continuation rule
+       or ``DMWIN`` of about ``NDM_1 / 2`` or more.
+     - low
+     - None in this build. A cluster would have to wait on the highest
+       planned tier whose window reaches its highest position. Listed as a
+       known issue.
+     - ``clus_tier_skip`` (a listed known issue, which fails); the model
+       gives the same two records

@@ -374,7 +374,7 @@ start in the first cycle after reset.
 Ports
 -----
 
-.. list-table:: ``igz_box #(NDM_MAX)``
+.. list-table:: ``igz_box #(NDM_MAX, BEAMS, TIERS)``
    :header-rows: 1
 
    * - port
@@ -389,12 +389,16 @@ Ports
      - in
      - 1, ``dd_beat_t``
      - dedispersed samples of one DM
+   * - ``i_plan``
+     - in
+     - ``plan_t``
+     - shadow plan, of which only the tier row bases are used
    * - ``o_box_valid``, ``o_box``
      - out
      - 1, ``box_beat_t``
      - boxcars of one DM
 
-.. list-table:: ``igz_snr #(NDM_MAX)``
+.. list-table:: ``igz_snr #(NDM_MAX, BEAMS, TIERS)``
    :header-rows: 1
 
    * - port
@@ -427,8 +431,8 @@ Ports
      - batch events
    * - ``o_blank``
      - out
-     - 1
-     - the search is blanked
+     - ``BEAMS x TIERS``
+     - the search of each beam or tier is blanked
    * - ``o_ev``
      - out
      - ``snr_ev_t``
@@ -447,3 +451,42 @@ it was idle through two switches, and at a sweep whose batch carries
 ``restart``. The plan fields are loaded once, at the first new-epoch sweep.
 The ready to dly stays low until the last group of a sweep is written back,
 whatever beam comes next, so a group is never read before its write-back.
+
+Tiers
+-----
+
+With ``TIERS = 4`` the tiers of the plan share the box history rows and the
+S/N groups, and the RAMs keep their one-tier sizes. The trials of tier ``k``
+sit in tier order, from its base row ``NDM_0 + ... + NDM_(k-1)``, so the beat
+of trial ``d`` uses row ``row_base_k + d`` and group ``(row_base_k + d) >> 4``.
+Each ``NDM_k`` is a multiple of 16, so a group never holds trials of two
+tiers, and the boxcar history of a row holds only its own tier's samples.
+
+Both units copy the layout of every tier (snr also the last group of each)
+at the first beat of a new epoch, and that beat takes it straight from
+``i_plan``. We cannot read the layout from ``i_plan`` at every beat, because
+the shadow plan may already hold the next plan while old-epoch batches are
+still being swept.
+
+Blanking runs as in *Blanking* for each tier on its own, counted in the
+tier's samples and batches:
+
+- The phase, the restart time and the warm-up count are kept per tier, and
+  ``o_blank[k]`` changes at tier ``k``'s sweep starts. At the first beat of a
+  new epoch every tier's bit is set, because every tier restarts at its next
+  sweep, and the bits of tiers at or above the plan's tier count read low,
+  because those tiers are never swept.
+- The stale window is the tier's own largest delay (``max_delay`` of
+  ``i_plan.tier[k]``) plus 16 samples. The windows are copied with the other
+  plan fields at the first sweep of a new epoch.
+- A tier restarts at its first sweep after reset or after any plan switch,
+  even when it had no batch for a while, and at a sweep whose batch carries
+  ``restart``. A restart clears the ages of that tier's groups only.
+- ``o_ev.blanked`` pulses once for every blanked batch of any tier.
+
+A hit carries its tier, its time in samples of that tier (``tags.t`` plus its lane) and
+its trial within the tier as ``dm``. The clusterer places it on the common
+axes.
+
+A plan of one tier has row base 0 and is searched exactly as at
+``TIERS = 1``, with sweeps in both directions.

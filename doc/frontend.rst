@@ -525,6 +525,12 @@ plan switch is part of it:
 #. The statistics restart with this group if it is the first plan, if the
    new plan changes ``DECIM``, or if the spectrum is marked ``resync``.
 
+In a build with ``TIERS = 4`` the time of the group must instead be a
+multiple of ``4 x 2^(T-1)``, where ``T`` is the larger of ``PLAN_TIERS`` in
+force and ``PLAN_TIERS`` of the pending plan. A batch of four tier samples
+then never straddles a switch. A switch between two one-tier plans still
+needs a multiple of 4, and the first plan meets the rule at ``t = 0``.
+
 Before the first plan every input spectrum is discarded and counted once in
 ``NORM_IDLE_DROP``, and nothing is sent. The first plan is taken by the first
 spectrum whose first channel is accepted while ``i_plan_pending`` is high,

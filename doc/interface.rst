@@ -46,6 +46,10 @@ widths (5) are fixed.
      - 64
      - most simulation
 
+The same RTL with the parameter ``TIERS = 4`` adds time-scrunched tiers of
+higher DMs to the single beam (see *Tiered search*), in the builds fullt,
+layoutt and testt of the sizes above.
+
 The same RTL with the parameter ``BEAMS = 4`` searches four formed beams (see
 *Four-beam build*). Its builds keep the single-beam sizes, so each beam gets
 ``NDM_MAX / 4`` trials and a quarter of every delay line.
@@ -893,7 +897,8 @@ clears them all.
      - cycles in which a sweep (write phase, reads or plan load) is in progress
    * - 30
      - ``DD_STALL``
-     - cycles in which excision waited on full staging
+     - cycles in which excision waited on full staging (at ``TIERS = 4``,
+       in which time-scrunching waited on it)
    * - 31
      - ``CYCLES``
      - clock cycles
@@ -1232,6 +1237,288 @@ Rates. Each beam may deliver one spectrum every ``6144 / DECIM`` cycles at
 the full build, as the single beam may. Normalization takes two channels per
 cycle before decimation, so four beams at ``DECIM = 8`` fit.
 
+Tiered search
+-------------
+
+With the parameter ``TIERS = 4`` the single-beam block also searches DMs
+whose delays reach past a one-tier delay line, on time-scrunched data. Tier
+``k`` (0 to 3) works on samples of ``2^k`` decimated samples and on trials
+``2^k`` DM steps apart, with delays counted in its own samples through the
+same ``COEF``. The tiers share the delay lines, the trial rows and the
+engine time, each in a part set by the plan, and one clusterer serves them
+all. ``TIERS = 4`` with ``BEAMS = 4`` is not a build, and elaboration stops
+on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``NCHAN``
+     - engines
+     - ``NDM_MAX`` (rows shared by the tiers)
+     - use
+   * - fullt
+     - 256
+     - 16
+     - 1,024
+     - synthesis and timing (``make synth TIERS=4``)
+   * - layoutt
+     - 64
+     - 4
+     - 256
+     - place and route (``make pnr TIERS=4``)
+   * - testt
+     - 32
+     - 2
+     - 64
+     - tiered simulation (``make test TIERS=4``)
+
+The ports are those of the single-beam tops. A plan of one tier with
+``REGION_0 = 2048`` is searched exactly as at ``TIERS = 1``, serpentine
+sweeps included, so its records, triggers and counters are those of the
+single-beam build. ``DD_STALL`` is the exception, because its cycles are
+counted behind time-scrunching.
+
+Tier plan
+~~~~~~~~~
+
+The plan gains ``PLAN_TIERS`` (1 to ``TIERS``) and, per tier, ``NDM_k``,
+``DM0_k`` and ``REGION_k``. ``PLAN_NDM`` and ``PLAN_DM0`` are tier 0's
+``NDM_0`` and ``DM0_0``. Trial ``d`` of tier ``k`` has, in tier-``k``
+samples, the delay
+
+.. code-block:: text
+
+   delay_k(c, d) = (COEF[c] x (DM0_k + d) + 2^15) >> 16
+
+and sits at the one-tier trial position ``r = 2^k (DM0_k + d) - DM0_0``.
+The host continues tier ``k - 1`` with ``DM0_k = (DM0_(k-1) + NDM_(k-1)) /
+2``, so that the positions run on without a gap, but the block never relies
+on that relation.
+
+Tier ``k`` owns a region of ``REGION_k`` samples of every delay line,
+starting at sample ``REGION_0 + ... + REGION_(k-1)``, and the rows
+``NDM_0 + ... + NDM_(k-1)`` to that sum plus ``NDM_k - 1`` of the boxcar
+and S/N stages. Validation forms each planned tier's largest delay
+``(COEF_max x (DM0_k + NDM_k - 1) + 2^15) >> 16``, one tier after another,
+and checks the causes in this order, the first failing one refusing the
+plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - code
+     - condition
+   * - ``DECIM``
+     - 2
+     - ``DECIM`` outside 1..8
+   * - ``TIERS``
+     - 10
+     - ``PLAN_TIERS`` outside 1..``TIERS``
+   * - ``NDM``
+     - 3
+     - an ``NDM_k`` of a planned tier not a multiple of 16 in 16..``NDM_MAX``
+   * - ``ROWS``
+     - 8
+     - the ``NDM_k`` of the planned tiers sum to more than ``NDM_MAX``
+   * - ``REGION``
+     - 9
+     - a ``REGION_k`` of a planned tier not one of 256, 512, 1,024 and
+       2,048, or the planned regions sum to more than 2,048
+   * - ``NORM``, ``SK``, ``WINDOW``, ``RATE``
+     - 5, 4, 6, 7
+     - as in *Plans*
+   * - ``DELAY``
+     - 1
+     - a planned tier's largest delay + 8 > ``REGION_k``
+
+Fields of tiers at or above ``PLAN_TIERS`` are kept but not checked or
+used. Validation takes 18 cycles longer for each planned tier after the
+first, so a one-tier plan is validated in the time of the one-tier build.
+
+As an example, take regions of 256, 256, 512 and 1,024 samples and 160,
+80, 240 and 480 trials, with ``DM0`` of 0, 80, 80 and 160 from the
+continuation rule. With a largest ``COEF`` of 102,220 (1.5597 samples per
+DM step) the largest delays are 248, 248, 498 and 997 tier samples, so
+every tier fits its region with the margin of 8, and tier 3 reaches 997 x
+8 = 7,976 decimated samples against 2,040 for a one-tier plan. With the
+sweep length of *Dedispersion*, section *Tiers*, the plan's sweeps take
+about 21.4% of the engine time at one decimated spectrum per 6,144 cycles.
+That figure has not been measured.
+
+No plan reaches past ``(1024 - 8) x 8 = 8128`` decimated samples. The three
+lower regions take at least 768 samples, so tier 3's region is at most
+1,024, and its largest delay at most 1,016 tier-3 samples.
+
+Registers. The tier block exists only at ``TIERS = 4``. At ``TIERS = 1`` its
+addresses answer DECERR and read zero, and only one tier exists. Its words
+are ``RW plan`` registers, refused while ``BUSY`` as the others are, except
+the read-only words (the largest delays and 0x804). ``BUILD`` reads [11:0]
+``NCHAN``, [13:12] zero, [15:14] ``TIERS - 1`` and [31:16] ``NDM_MAX``, and ``STATUS`` [23:20] gives the blanking of each tier, with
+``BLANK`` their OR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x800
+     - ``PLAN_TIERS``
+     - RW plan
+     - 1
+     - [2:0] tiers of the plan, 1..4
+   * - 0x804
+     - reserved
+     - RO
+     - 0
+     - reads zero, writes ignored (tier 0's ``DM0`` is ``PLAN_DM0``)
+   * - 0x808
+     - ``PLAN_REGION_0``
+     - RW plan
+     - 2,048
+     - [11:0] region of tier 0, samples
+   * - 0x80C
+     - ``TIER_MAX_DELAY_0``
+     - RO
+     - 0
+     - [15:0] tier 0's largest delay, as ``MAX_DELAY``
+   * - 0x800 + 16k, k = 1..3
+     - ``PLAN_NDM_k``
+     - RW plan
+     - 0
+     - [10:0] trials of tier ``k``
+   * - 0x804 + 16k
+     - ``PLAN_DM0_k``
+     - RW plan
+     - 0
+     - [15:0] first trial of tier ``k``, in its DM steps
+   * - 0x808 + 16k
+     - ``PLAN_REGION_k``
+     - RW plan
+     - 0
+     - [11:0] region of tier ``k``, samples
+   * - 0x80C + 16k
+     - ``TIER_MAX_DELAY_k``
+     - RO
+     - 0
+     - [15:0] largest delay of tier ``k`` in its samples, formed by every
+       validation, zero for tiers 1 to 3 at or above ``PLAN_TIERS``
+
+Time-scrunching
+~~~~~~~~~~~~~~~
+
+Tier 0 is the cleaned 4-bit data of *RFI excision*. With ``t`` the sample
+time counted from the first plan without wrapping, tier-``k`` sample ``j``
+covers the decimated samples ``2^k j`` to ``2^k j + 2^k - 1``, so the tier
+grids are fixed to the sample time through plan switches and
+resynchronizations. Its value in channel ``c`` is formed from the sum ``S``
+of the ``2^k`` cleaned samples of that channel:
+
+.. code-block:: text
+
+   q_k = clip((S x M_k + 2^(F_k - 1)) >> F_k, -8, 7)
+
+   k    M_k   F_k
+   1    181   8      (181 / 256 close to 1 / sqrt(2))
+   2      1   1
+   3    181   9
+
+``>>`` is an arithmetic shift, so the rounding is half up. A tier sample is
+a fill when any of its decimated samples was, and restarts when any of them
+restarted. It carries the plan epoch and the spectrum counter of its last
+decimated sample, and its time is ``j mod 2^32``. Only the tiers of the plan
+in force are formed. A tier's data pass through the same delay lines,
+boxcars and S/N stages as tier 0's, in its own region and rows.
+
+Plan switch. When the plan in force or the new one has more than one tier,
+normalization switches only at a sample time that is a multiple of ``4 x
+2^(T-1)``, ``T`` the larger tier count, so no tier sample or batch of four
+tier samples straddles the switch. With one tier on both sides the switch
+comes at the next multiple of 4 as in *Plans*. The first plan after reset
+starts at time 0.
+
+Sweeps. A batch of tier ``k`` is four tier samples ``4b`` to ``4b + 3``.
+Batches are swept in the order in which they complete, so old-epoch batches
+always go first. With two or more tiers in the plan every sweep runs its
+trials upward, and with one tier the sweeps stay serpentine. A sweep
+reads only its tier's region, which wraps on its own.
+
+Blanking. Each tier is blanked as in *Plans* for its own largest delay plus
+16 samples and ``SNR_WARM`` batches, counted in its own samples and batches,
+after a plan switch, after reset and after a tier sample that restarted.
+``SNR_BLANKED`` counts the blanked batches of every tier.
+
+Clustering and records
+~~~~~~~~~~~~~~~~~~~~~~
+
+One clusterer, release queue and candidate FIFO serve all tiers, with the
+rules of *Clustering and trigger* applied on common axes. A hit of tier
+``k`` at tier time ``j`` and trial ``d`` has
+
+.. code-block:: text
+
+   time      tau = 2^k j + 2^k - 1          (mod 2^32, decimated samples)
+   position  r   = 2^k (DM0_k + d) - DM0_0   (one-tier trials)
+
+and is a friend of a cluster when ``tau`` is within ``W x 2^k`` of the
+cluster's span and ``r`` within ``DMWIN x 2^k`` of its position range, the
+one-tier rule with the hit's own windows. Of two members with equal S/N and
+time the one at the lower position is better, and at the same position the
+one of the lower tier.
+
+Each tier has a searched time ``S_k``, the last decimated sample of its last
+swept batch, ``2^k (4b + 4) - 1`` after batch ``b``. A cluster waits on tier
+``k_c``: the highest tier among its members, or the tier above it when that
+tier is planned and the cluster's highest position + ``DMWIN x 2^(k+1)``
+reaches that tier's lowest position ``2^(k+1) DM0_(k+1) - DM0_0``. At every
+batch end a cluster fires when ``first + W x 2^(k_c)`` is not after
+``S_(k_c)`` and closes when ``last + W x 2^(k_c)`` is not after it. The
+horizon is the earliest of every planned tier's ``S_k + 1``, the earliest
+first time of the open clusters and a storm's start. A tier that the new
+plan drops counts as searched without bound from the first batch of the new
+plan, which is swept after the last old-epoch batch of every tier, so its
+clusters fire and close at the next batch end. A tier that the new plan adds
+starts with ``S_k`` one before the switch time. The storm detector counts
+every sweep as a batch, and a storm record takes the time of its first
+batch's lane 0.
+
+Records leave in ascending best time across the tiers, with ties to the
+lower position and then the lower tier. A record gives the best member's
+tier, its trial ``d`` within the tier, its width code in tier samples and
+its spectrum counter, and the lowest and highest position of the cluster,
+each clipped to 0..8,191.
+
+.. list-table:: Record fields at ``TIERS = 4``
+   :header-rows: 1
+
+   * - beat, bits
+     - field
+   * - 0, 62:61
+     - tier of the best member (the beam field, which has no beam here)
+   * - 0, 57:48
+     - trial of the best member within its tier
+   * - 0, 60:58
+     - width code of the best member, in its tier's samples
+   * - 1, 49:40 and 39:37
+     - lowest position, bits 9:0 and 12:10
+   * - 1, 59:50 and 62:60
+     - highest position, bits 9:0 and 12:10
+
+The other fields are those of *Candidate output*. The high bits of the
+positions sit where the one-tier record has zeros, so a tier-0 record with
+positions below 1,024 has the one-tier layout.
+
+``o_trig`` stays one bit and pulses once per cluster. A cluster triggers
+within ``W + 8`` sample periods of the tier it waits on (``2^(k_c)``
+decimated periods each) after the last spectrum of its sweep. A cluster
+of tier ``k`` that waits on no other tier therefore triggers within
+``W + 8`` of tier ``k``'s periods, and a cluster across or near a tier
+boundary within ``W + 8`` periods of the coarser tier.
+
 Reset
 -----
 
@@ -1279,7 +1566,10 @@ Concurrent requests
    * - two clusters due to fire in one cycle
      - two pulses, separated by at least one low cycle
    * - two records ready for the release queue in one cycle
-     - sent in ascending best time, ties to the lower DM index
+     - sent in ascending best time, ties to the lower DM index (at
+       ``TIERS = 4`` the ties of *Clustering and records*)
+   * - ``TIERS = 4``: batches of several tiers completed by one decimated sample
+     - swept in ascending tier
    * - ``BEAMS = 4``: records of several beams waiting for the candidate stream
      - the beams' FIFOs are read round-robin, one record at a time, so the
        order across beams is free and the order within a beam is kept

@@ -55,8 +55,11 @@ variant, scapy.
      - synthetic sky, RFI and input timing, case generator and bundles
    * - ``beams``, ``gen4``
      - the four-beam chain and its case generator (see *Four-beam cases*)
-   * - ``targets``, ``targets4``
-     - the two target measurements, for one beam and for four
+   * - ``scr``
+     - time-scrunching of tiers 1 to 3 (see *Tiered cases*)
+   * - ``targets``, ``targets4``, ``targets_tiers``
+     - the two target measurements, for one beam, for four beams and for
+       four tiers
 
 The per-channel work of every stage is vectorized over channels, so a test
 build run of a few thousand spectra takes a few seconds. The front end is fed
@@ -215,7 +218,7 @@ hexadecimal unless marked decimal.
        ``drain`` (decimal cycles to wait after the last input before the
        final checks) and ``sink_stall`` (0 or 1, with ``stall_from`` and
        ``stall_cycles`` in decimal when 1). The generator adds ``name``,
-       ``spectra``, ``records`` and ``triggers``.
+       ``tiers``, ``spectra``, ``records`` and ``triggers``.
    * - ``regs.txt``
      - ``ORD W ADDR DATA``
      - a register write issued once ``ORD`` (decimal) complete spectra of
@@ -235,6 +238,13 @@ hexadecimal unless marked decimal.
      - one expected trigger pulse, in order. It must come no later than
        ``BOUND`` (decimal) cycles after the last beat of spectrum ``ORD``
        (decimal, 0-based, counting every spectrum of ``input.txt``).
+   * - ``record_bounds.txt``
+     - ``TIER ORD BOUND``
+     - the trigger bound of the cluster behind the record on the same line
+       of ``records.txt``, all decimal. ``TIER`` is the tier the cluster
+       waited on when it fired, ``ORD`` the input spectrum that completed
+       that tier's batch holding the cluster's first time, and ``BOUND`` the
+       cycles allowed after its last beat. A storm record has ``-``.
    * - ``counters.txt``
      - ``INDEX VALUE``
      - final counter value, ``INDEX`` decimal. ``CYCLES``, ``DD_BUSY`` and
@@ -532,6 +542,68 @@ timing, the model takes these readings, and a case keeps away from the rest:
   latest ``BEAM_SEL`` write. ``IRQ_BEAM`` and the per-beam bits of
   ``STATUS`` have no model value, so a case gives them itself.
 
+Tiered cases
+------------
+
+A case whose ``build`` is ``testt``, ``layoutt`` or ``fullt`` runs on a
+tiered build. Its plan has one tier unless it says otherwise, and such a plan
+gives exactly the records, triggers and counters of the same case on the
+one-tier build of that size. The keys below are added, and a one-tier build
+refuses them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``plan``: ``tiers``
+     - ``PLAN_TIERS``, 1 by default
+   * - ``plan``: ``tier_ndm``, ``tier_dm0``, ``tier_region``
+     - ``NDM_k``, ``DM0_k`` and ``REGION_k`` from tier 0 up. Entry 0 of the
+       first two repeats ``ndm`` and ``dm0``, either of which may be left
+       out, and the case fails when both are given and differ. Missing
+       entries are zero, and ``tier_region`` is ``[2048]`` when absent. The
+       fields of tiers at or above ``tiers`` are written as given, so a case
+       can plan a refused plan of any cause.
+   * - ``band``: ``coef_max``
+     - the largest ``COEF`` in samples per DM step at the first plan's
+       ``DECIM``, in place of ``dm_step`` or ``max_delay``
+   * - ``pulses``: ``position``
+     - the pulse's DM as a one-tier trial position ``2^k (DM0_k + d) -
+       DM0_0``, fractional allowed, in place of ``trial``
+   * - ``pulses``: ``tier`` and ``trial``
+     - the same position given as trial ``d`` of tier ``k``
+   * - ``pulses``: ``time``
+     - decimated sample in which the pulse ends in the channel of zero
+       delay, in place of ``at``. It is slot ``(time + 1) DECIM - 1`` of the
+       first plan. ``width`` stays in decimated samples.
+
+``example_tier_plan`` in ``gen`` returns the plan and band keys of the
+far-reaching example of the interface specification scaled to a tiered
+build: regions of 256, 256, 512 and 1,024 samples, ``NDM_MAX / 4`` trials
+per tier, each tier continuing the one below, and the DM step that brings
+the tier nearest its limit to a chosen fraction of it.
+
+The bundle is that of a one-tier case. ``regs.txt`` writes the tier block
+at ``0x800``, the records follow the tiered layout, and a trigger's bound is
+``W + 8`` sample periods of the tier that its cluster waited on, counted
+from the last input spectrum of that tier's batch holding the cluster's
+first time.
+
+The model adds ``scr`` between excision and the delay lines. Every tier has
+its own staging, its own write pointer in its region, its own blanking and
+its own trial rows and S/N groups, and the clusterer places every hit on the
+common axes. Where the specification leaves a choice, the model takes
+these readings:
+
+* A refused plan forms the largest delays of tier 0 and of the tiers below
+  ``PLAN_TIERS`` that the build has, so ``TIER_MAX_DELAY_k`` reads zero for
+  every other tier. With ``PLAN_TIERS`` of 0 only tier 0 is formed.
+* A one-tier plan starts its sweeps upward after every plan switch, as at
+  ``TIERS = 1``.
+* ``SPAN_MAX`` and the early close of a full table count decimated samples,
+  whatever the tiers of the members.
+
 Top-level testbench
 -------------------
 
@@ -545,9 +617,10 @@ The DUT, its clock and reset, the bus models and the port assertions are
 placed in ``igz_tb_harness``, which is instantiated as ``u_harness`` by both
 ``tb_top`` and the occupancy bench (``dv/tests/targets``). The scoreboard is
 kept in ``tb_top`` because the occupancy bench has no model to compare with.
-The DUT is therefore reached as ``tb_top.u_harness.g_one_beam.u_dut``, or
-``g_beams.u_dut`` in the four-beam bench. The single-beam instance passes no
-``BEAMS``, so the gate-level wrappers can stand in for the top. The directed
+The DUT is therefore reached as ``tb_top.u_harness.g_one_beam.u_dut``, as
+``g_beams.u_dut`` in the four-beam bench and as ``g_tiers.u_dut`` in the
+tiered bench. The single-beam instance passes no ``BEAMS`` or ``TIERS``, so
+the gate-level wrappers can stand in for the top. The directed
 register tests are in ``dv/tests/regs`` and are included into the
 testbench.
 
@@ -585,6 +658,12 @@ in the first cycle after reset and high at every other time out of reset.
    * - ``+RESET_AT=C``, ``+RESET_LEN=L``
      - reset for L cycles at cycle C, then the whole case again
      - off, 3
+   * - ``+CLUSTER_CHECKS=0|1``
+     - the trigger checks that need no model (see *Tiered bench*)
+     - 1 in the tiered bench, else 0
+   * - ``+STALL_EXACT=0|1``
+     - in a sink-stall case, only the records the model drops may be missing
+     - 0
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
@@ -605,6 +684,7 @@ of that variant.
    make test TEST=top_pkt_restart     # one test, in the variant of its row
    make test SEED=3                   # another run seed (see *Seeds*)
    make test VARIANT=stream,pkt BEAMS=4   # the four-beam list on test4
+   make test VARIANT=stream,pkt TIERS=4   # the tiered list on testt
    make test VARIANT=stream,pkt KINDS=unit,system   # rows of these kinds only
 
 A missing top file list fails every top-level and system row of its
@@ -650,6 +730,11 @@ records must be the expected ones with some dropped. The first record after
 each gap must carry ``OVERFLOW``, ``CL_FIFO_DROP`` must equal the model's
 count plus the records dropped, and ``CL_RECORDS`` must fall by the same
 number.
+
+With ``+STALL_EXACT=1``, which a case asks for through its bench settings,
+every record the model keeps must arrive, so ``OVERFLOW``, ``CL_FIFO_DROP``
+and ``CL_RECORDS`` match the model exactly. This is meant for a case whose
+records all leave well away from both ends of the stall.
 
 Reset in mid-case
 ~~~~~~~~~~~~~~~~~
@@ -715,6 +800,93 @@ seeds 25 and 32, which fail also without the new draws and the new rule (see
 stepping source is left unchecked. When the
 model refuses a draw that would bring a checked beam near a slot drop, the
 next attempt of the same seed is drawn, and the log names the attempt used.
+
+Tiered bench
+~~~~~~~~~~~~
+
+With ``TIERS=4`` the runner takes ``dv/tests/tests_tiers.txt`` and passes
+``+define+IGZ_TIERS4``, which gives ``tb_top`` the testt build (32 channels,
+64 DMs, four tiers). A bundle of the test build replays on testt unchanged,
+with the tier block left at its reset values (``PLAN_TIERS`` 1,
+``PLAN_REGION_0`` 2,048). That plan is searched exactly as the single-beam
+build searches it, so the bench expects the released records, triggers and
+counters, and only adds ``BUILD`` [15:14] = 3 to each read of ``BUILD``.
+Bundles of testt carry the tier block in ``regs.txt`` as the generator
+writes it, and ``tiers 4`` in ``meta.txt``, so the bench of a one-tier
+build refuses them before reset. The checks differ from the single-beam bench as follows:
+
+* beat 0 bits 62:61 give the tier of the best member, which must be below
+  the largest ``PLAN_TIERS`` of the case, and the lowest position of a
+  record must not lie above its highest;
+* where every plan of the case has the same ``DM0`` in every tier, the best
+  member's position ``2^k (DM0_k + d) - DM0_0`` must lie within the record's
+  range, and records of one spectrum counter must leave in ascending
+  position and then tier (storm records aside);
+* after a reset in mid-case the bench also expects ``BUILD`` [15:14] = 3,
+  ``PLAN_TIERS`` at 1, ``PLAN_REGION_0`` at 2,048 and every other word of
+  the tier block at zero;
+* the register tests expect the tier count in ``BUILD`` and take 0x840 in
+  place of 0x800 as an address outside the map.
+
+Three checks need only the records, the trigger pulses and the input, so
+they can run before the model follows a case. They are on by default in the
+tiered bench.
+
+* ``CL_TRIGGERS`` must equal the pulses seen and ``CL_RECORDS`` the records
+  seen.
+* Each cluster gives one pulse. The pulses must equal the records without
+  ``STORM``, plus ``CL_QUEUE_DROP`` and ``CL_FIFO_DROP``, less at most the
+  storm records that were dropped.
+* Each pulse must come within ``W + 8`` periods of its tier. For every
+  record without ``STORM`` the bench finds the tier the cluster waits on,
+  from the record's tier and highest position, and the last input spectrum
+  that the batch of that tier can end with. The record gives only the
+  counter of its best member, so the batch is taken to end as late as it
+  can, ``4 x 2^k x DECIM - 1`` spectra later. The bound is therefore looser
+  than the target by up to that many spectra. A spectrum that never arrived
+  is allowed one period and ``FE_TIMEOUT`` past the last one that did.
+  Pulses carry no cluster, so the n-th pulse must come by the n-th earliest
+  of these cycles.
+
+Where the bundle has ``record_bounds.txt``, as every single-beam and tiered
+bundle of the generator has, the bench also judges each pulse against the exact bound. It takes the
+cycle in which spectrum ``ORD`` of each record's line ended in the bench and
+adds ``BOUND``, and the n-th pulse must come by the n-th earliest of these
+cycles. The model gives ``W``, ``DECIM`` and the tier from the plan and the
+cluster as they were at the firing, so this check does not widen its bound
+for a plan switch, and it also runs where the source numbering restarts.
+Its deadlines are those of ``triggers.txt``, counted from the last spectrum
+of the batch instead of the spectrum before the model's firing, so a
+hold-up of the input between the two moves them as it moves the input. It
+prints the pulses judged under each tier's bound and the least margin in
+cycles. A line that cannot be parsed, a file that does not have one line
+per record, or an ``ORD`` that never ended in the bench fails the case.
+
+The plan fields of these checks are taken over every APPLY of the case: the
+largest ``W``, ``DMWIN``, ``DECIM`` and ``PLAN_TIERS`` and the lowest
+position of each tier, so a plan switch can only loosen the bound. The
+latency check is off where the source numbering restarts, and the counter
+checks are off in a case that clears the counters or is reset inside its
+input.
+
+We ran the three checks with ``+CLUSTER_CHECKS=1`` over the 148 single-beam
+case rows of ``dv/tests/tests.txt`` (both variants, seed 1, released RTL).
+All passed except ``top_back_to_back``, whose bursts come at ten times the
+nominal rate. Its sweeps fall behind the input, and the target states its
+bound for input at the nominal rate, so the model gives that case a slack of
+its own. Its tiered row runs with ``+CLUSTER_CHECKS=0``.
+
+``make test TIERS=4 TEST=top_random SEED=n`` draws a tiered case from seed
+``n`` with ``dv/tests/random_tiers.py``: two to four planned tiers of 16
+rows (32 in tier 0 in some draws), one of four region layouts, ``DM0`` of
+each tier continuing the tier below, ``DECIM`` from 1 to 4, a largest
+``COEF`` between 15% and 60% of the tightest tier's limit, ``W`` from 1 to 8
+and ``DMWIN`` from 1 to 6, two to six pulses in random tiers after every
+tier's blanking, and in some draws a sink stall, a counter jump, an outage or
+a flood. A draw longer than 7,000 spectra takes a lower ``DECIM`` and then
+shorter delays. Some draws then switch to another tier count whose rows and
+delays fit, with one to three pulses after its blanking. The switch is drawn
+last, so the rest of a seed's case is kept.
 
 Register tests
 ~~~~~~~~~~~~~~
@@ -1306,6 +1478,220 @@ sink and AXI4-Lite backpressure, ``fb_reset_mid_case`` and
 first cycle after it, and ``fb_random_s1`` to ``fb_random_s4`` the
 four-beam draws of seeds 1 to 4.
 
+Tiered top-level tests
+----------------------
+
+Every row of ``dv/tests/tests_tiers.txt`` runs on the testt build. The
+``one_tier_`` rows replay 21 stream and 12 packet cases of the test build
+with the reset tier block, one of each top with a reset in mid-case, the
+register tests of both tops and the plan-limit tests, and expect the
+released results bit for bit. ``one_tier_status_blank`` is a stream case of
+the test build that is listed only here. It reads ``STATUS`` during and
+after the warm-up of a one-tier plan and expects only tier 0's blanking bit
+during it (TS-5). The ``tier_`` rows replay the cases below
+on the stream top, and ``tier_pkt_`` rows the same cases on the packet top.
+Except for ``tier_delay_limit``, ``tier_region_wrap`` and
+``tier_region_fill``, the tiered cases use the example plan of
+the interface specification scaled to testt (regions of 256, 256, 512 and
+1,024 samples, 16 trials per tier, ``DM0`` of 0, 8, 12 and 14), so tier
+boundaries sit at positions 16, 48 and 112. Records, triggers and counters
+come from the model. The trigger checks of *Tiered bench* run on every row
+except ``one_tier_back_to_back``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - ``tier_pulse_each``
+     - a pulse in every tier at ``DECIM`` 1, away from the boundaries
+   * - ``tier_same_time``, ``tier_same_time_stall``
+     - pulses in the four tiers within six samples of each other, with the
+       sink free and stalled, records in ascending counter order (TS-1)
+   * - ``tier_switch_414``
+     - plans of 4, 1 and 4 tiers, with a tier-3 pulse that completes just
+       before the first switch, one trigger and one record (TS-2)
+   * - ``tier_boundary``
+     - pulses at positions 16, 47 and 110, one trigger and one record each,
+       within ``W + 8`` periods of the coarser tier (TS-3)
+   * - ``tier_limits``
+     - each tier at its delay limit and one sample over, rows over 64,
+       regions over 2,048 and of 384 samples, ``PLAN_TIERS`` of 5 and 0, and
+       a plan of three tiers whose fourth tier is left invalid, with
+       ``STATUS`` and ``TIER_MAX_DELAY_k`` read after each (TS-4)
+   * - ``tier_scrunch_faults``
+     - a counter jump of 3, an outage of 2 and a jump of 1,000 that
+       resynchronizes, each inside a tier-3 sample
+   * - ``tier_storm``
+     - a flood that starts and ends storms at a ``STORM_HITS`` of 32 (a
+       16-trial sweep gives at most 64 hits per batch), with pulses of four
+       tiers around it, storm records and ``CL_STORM_HITS`` from the model
+   * - ``tier_decim8``
+     - a pulse in every tier at ``DECIM`` 8
+   * - ``tier_decim_change``, ``tier_decim2_4``, ``tier_decim6_7``
+     - a pulse in every tier at ``DECIM`` 3, 2 and 6, then the plan applied
+       again mid-stream at ``DECIM`` 5 (with ``W`` 3), 4 and 7 and a pulse in
+       every tier after its blanking. The switch waits for a multiple of 32
+       decimated samples, and the tier grids and trigger bounds follow each
+       plan's ``DECIM``
+   * - ``tier_cause_order``
+     - refused plans that break the ``DECIM`` and ``TIERS`` rules together
+       (``DECIM`` of 9, 0 and 15, the last with every later rule broken too)
+       report ``DECIM``, and one that breaks ``TIERS`` and every later rule
+       reports ``TIERS``
+   * - ``tier_fill_flag``
+     - a watchdog fill inside the tier-1 and tier-3 samples that hold the
+       best members of two pulses, not in their last decimated sample. Both
+       records carry ``FILL`` and the counter of the tier sample's last
+       decimated sample, and a tier-2 record between them does not
+   * - ``tier_status_blank``
+     - ``STATUS`` [23:20] and ``BLANK`` through the warm-up of a four-tier
+       plan, after a resynchronization and after a switch to the example
+       plan, clearing one tier after another, with a tier-0 and a tier-3
+       pulse ending together while only tier 3 is blanked
+   * - ``tier_position_clip``
+     - tiers off the continuation rule, tier 1 below tier 0 and tier 3 past
+       8,191, with two pairs of pulses that end together and stay two
+       clusters each, positions clipped to 0 and 8,191 and records in the
+       order of the unclipped positions (also ``tier_pkt_position_clip``)
+   * - ``tier_deep``
+     - a largest ``COEF`` of 9.5, which puts tier 1 within 29 samples of its
+       region and tier 3 at 276 samples (2,208 decimated), with a pulse at
+       the deepest trial of each tier
+   * - ``tier_latency_decim1``, ``tier_latency_decim8``
+     - two pulses in every tier at ``DECIM`` 1 and 8, ending in the first
+       and the last lane of a batch, placed so that the latency check meets
+       the bound of each tier at least once
+   * - ``tier_delay_limit``
+     - all four tiers at their delay limit in one plan, with regions of 256
+       samples, ``DM0`` of 233 in every tier and a largest ``COEF`` of 1.0,
+       so each largest delay is 248. ``TIER_MAX_DELAY_k`` is read, and a
+       pulse lies at the deepest trial of each tier
+   * - ``tier_input_stop``
+     - a tier-0 pulse, then an input stop of 200,000 cycles with the
+       watchdog off. The trigger fires before the stop, and the record
+       waits for the tier-3 batch that covers the pulse, so reads at the stop
+       expect one trigger and no record and the record leaves once the input
+       resumes
+   * - ``tier_sink_overflow``
+     - bright pulses in every tier with ``W`` 1 and ``DMWIN`` 0 while the
+       sink is stalled past the candidate FIFO, with the dropped records,
+       ``CL_FIFO_DROP`` and ``OVERFLOW`` exactly as the model gives them
+       (``+STALL_EXACT=1``)
+   * - ``tier_pkt_loss_reorder``
+     - packet top only, a pulse in every tier with packets displaced by one
+       and by two, a duplicate, and single and double losses near the pulses
+   * - ``tier_drop_status_blank``
+     - a four-tier plan switched to one tier while tiers 1 to 3 are still
+       blanked, with ``STATUS`` read long after the warm-up of the one-tier
+       plan (TS-5)
+   * - ``tier_switch_424``
+     - plans of 4, 2 and 4 tiers. The two-tier plan switches at sample 704
+       while a tier-2 cluster waits, so the dropped tier fires and closes it
+       at the next batch end (8 members where four tiers give 16). A tier-1
+       cluster near position 48 waits only on tier 1 meanwhile
+   * - ``tier_switch_add``
+     - plans of 2 and then 4 tiers with ``W`` 8, switching at sample 704
+       while a tier-1 cluster at position 46 waits. The added tier 2 starts
+       searched up to 703, and the cluster waits on it and fires at 735
+       instead of 711
+   * - ``tier_region_wrap``
+     - every tier at its delay limit in the example regions (248, 248, 504
+       and 1,016 with a largest ``COEF`` of 1.0), so tier 3 reaches 8,128
+       decimated samples and its region ends at the end of the delay line,
+       with a pulse at each tier's deepest trial across its region wrap
+   * - ``tier_region_fill``
+     - two tiers of 1,024 samples and 32 trials, then three tiers of 512, 512
+       and 1,024 samples, each filling the delay line and the rows with
+       ``DM0`` on the continuation rule and invalid fields in the unplanned
+       tiers. Between them, seven refused plans fail two causes each and
+       report the first, and three tiers one region over are refused with
+       ``REGION``. Writes to the read-only tier words, one while ``BUSY``,
+       answer OKAY and change nothing
+   * - ``tier_all_masked``
+     - every channel masked with four tiers and a bright pulse in each: no
+       hit, record or trigger, 12 watchdog fills after the input, and
+       ``DD_SWEEPS`` of 1,129 (603, 301, 150 and 75 batches)
+   * - ``tier_queue_burst``
+     - short pulses at separate trials of tiers 0 to 2 with ``W`` 1 and
+       ``DMWIN`` 0, closing many clusters within one tier-3 batch, some of
+       them early on a full table. Their records wait for tier 3's searched
+       time and the release queue drops 27 of 68, with three records carrying
+       ``OVERFLOW`` (TS-7)
+   * - ``tier_queue_span``
+     - wide tier-3 pulses every 24 samples at one trial with ``W`` 4 and
+       ``DMWIN`` 2, so a tier-3 cluster stays open for about 200 samples and
+       holds the horizon while single pulses of tiers 0 to 2 close clusters
+       behind it. The queue drops 9 of 31 records, the tier-3 record among
+       them (TS-7)
+
+The expected ``STATUS`` and ``TIER_MAX_DELAY_k`` values of ``tier_limits``
+are worked out in the case from its ``COEF`` of 0.75 samples per step and the
+rules of the interface specification. The generator's register model gives
+the same causes and delays. The rows ``tier_backpressure``,
+``tier_reset_mid_case`` and ``tier_reset_one_cycle`` add sink and AXI4-Lite
+backpressure and a reset in mid-traffic followed by an access in the first
+cycle after it, ``tier_queue_backpressure`` adds the same backpressure to
+``tier_queue_burst``, and ``tier_random_s1``, ``tier_random_s2`` and
+``tier_pkt_random_s1`` are the tiered draws of those seeds.
+
+``tier_first_reads`` (``+TEST=tier_first_reads``, both tops) moves every
+word of the tier block off its reset value, with a plan that ``DELAY``
+refuses so that the largest delays are not zero, and then resets once per
+word and reads that word in the first cycle after reset. The read must
+return the reset value and be taken one cycle later. Before the first reset
+it writes all ones to the four largest delays and to 0x804 and expects OKAY
+and no change, with ``PLAN_DM0`` left at its own value.
+
+``tier_validation_time`` (``+TEST=tier_validation_time``) applies plans of
+one to four tiers that ``DELAY`` refuses and counts the cycles from the
+APPLY write to the plan error interrupt at ``o_irq``. Only the step of 18
+cycles per planned tier after the first is specified exactly, so the row
+checks the differences to the one-tier time (on seed 1, 56, 74, 92 and 110
+cycles). ``top_tier_block_absent`` in the single-beam list
+(``+TEST=tier_block_absent``) expects DECERR and zero from every word of the
+tier block at ``TIERS = 1``, before and after a write of all ones.
+
+Two clusterer bench rows run in the tiered list. ``clus_tiers_wide`` drives
+plans off the continuation rule (tier 0 away from trial 0, wide windows,
+free first trials) against the model, and ``clus_tier_skip`` a pulse seen by
+tiers 0 and 2 but not tier 1 with ``DMWIN`` 9. The latter expects one
+cluster and fails as a known issue (TS-8). The script row
+``elab_tiers_beams`` elaborates both tops of the test build with
+``TIERS = 4`` and ``BEAMS = 4`` as ``make elab`` does and expects a stop
+whose message names both parameters, and expects each parameter alone to
+elaborate.
+
+The tiered bench prints how many records the latency check judged under the
+bound of each tier. In ``tier_pulse_each``, ``tier_decim8``, ``tier_deep``
+and ``tier_boundary`` no record is judged under tier 0's bound. With
+``DMWIN`` 4, a tier-0 cluster whose highest position is 8 or more comes
+within ``DMWIN x 2`` of tier 1's lowest position (16) and waits on tier 1.
+The latency cases put the tier-0 pulses at trials 0 to 2 for that reason.
+On seed 1 (``make test TIERS=4 TEST=tier_latency_decim1`` and the same with
+``tier_latency_decim8``) they judge 2, 2, 2 and 2 records under the bounds
+of tiers 0 to 3 at ``DECIM`` 1 and 2, 1, 2 and 4 at ``DECIM`` 8. The
+record bounds of the model judge 2, 2, 2 and 2 at ``DECIM`` 1 and 2, 3, 1
+and 3 at ``DECIM`` 8. Two clusters there grew toward or into a higher
+tier after they fired. They keep the bound of tier 1, on which they fired,
+where the record's highest position sends the check from the records to
+tiers 2 and 3. With ``W`` 4 the bound is 12 periods of the tier, and the
+latest pulse of each tier came 5.0, 4.9, 4.7 and 4.4 periods after its
+batch at ``DECIM`` 1 and 4.5, 4.5, 4.3 and 4.2 at ``DECIM`` 8.
+
+Two system rows run the occupancy bench on the fullt build (256 channels,
+1,024 rows) with a four-tier plan over all 1,024 rows, one spectrum every
+6,144 cycles for 300 measured spectra. ``target_t_occupancy`` gives every
+tier 256 rows in regions of 512 samples. ``target_t_occupancy_tier0`` gives
+tier 0 976 rows and the others 16 each, in regions of 1,024, 512, 256 and
+256 samples, which is the busiest four-tier split. Each tier continues the
+positions of the one below, and the largest ``COEF`` is set so that the
+tightest tier's deepest trial fills its region. The bench reads ``DD_BUSY``,
+``CYCLES`` and the front-end and normalization counters through the
+registers, checks every ``TIER_MAX_DELAY_k``, expects ``DD_SWEEPS`` within
+four of the sum over tiers of spectra / ``(4 x 2^k)``, and fails above 70%
+occupancy or on any spectrum lost.
+
 Model self-tests
 ----------------
 
@@ -1373,10 +1759,12 @@ Invariants
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys job under ``dv/formal``. Each job
-proves its properties for all time, by PDR or by k-induction of the stated
-depth, at a small size. The buffer and reorder-window jobs prove the
-concurrent assertions of the RTL itself, which the simulator also checks in
+``make formal`` runs every SymbiYosys job under ``dv/formal`` except those
+named ``*_long``, which ``make formal-long`` runs. Every job but the three
+``clus_tiers`` jobs proves its properties for all time, by PDR or by
+k-induction of the stated depth, at a small size. Those three look only at
+the first cycles after reset. The buffer and
+reorder-window jobs prove the concurrent assertions of the RTL itself, which the simulator also checks in
 every test. The other jobs state their properties in a harness beside the
 unit and follow one tracked entry where order matters.
 
@@ -1392,6 +1780,11 @@ unit and follow one tracked entry where order matters.
      - no sample is overwritten before its last read, and the write phase
        of a sweep ends
      - PDR
+   * - ``dbuft``
+     - ``igz_dbuf``, testt build with four tiers, regions 1:1:2:4 and
+       4:2:1:1 switched between plans
+     - as for ``dbuf``, in the region of each tier
+     - k-induction, depth 4
    * - ``fifo``
      - ``igz_fifo``, depth 2 with 4-bit words and depth 4 with 2-bit
        words
@@ -1418,6 +1811,22 @@ unit and follow one tracked entry where order matters.
        beam being swept
      - the properties of ``clus_trig`` for each bit of ``o_trig``
      - k-induction, depth 4
+   * - ``clus_tiers``
+     - ``igz_clus`` at ``TIERS = 4``, one plan of two to four tiers of 16
+       trials with ``DM0`` of 0, 8, 12 and 14, at most two hits a sweep,
+       ``W`` and ``DMWIN`` up to 3, the storm detector off, a stub in place
+       of the candidate FIFO
+     - records leave the release queue in wrap-safe time order across the
+       tiers, in the first 29 cycles only
+     - bounded, depth 29
+   * - ``clus_tiers_long``
+     - as ``clus_tiers``
+     - as ``clus_tiers``, in the first 35 cycles
+     - bounded, depth 35, outside CI
+   * - ``clus_tiers_cover``
+     - as ``clus_tiers``
+     - records of two tiers leave one after the other within the depth
+     - cover, depth 40
    * - ``prx_win_w2``, ``prx_win_w4``
      - ``igz_prx_win`` with windows of 2 and 4, twice as many slots, 6- and
        7-bit sequence numbers
@@ -1432,6 +1841,74 @@ unit and follow one tracked entry where order matters.
        counter at all ones stays there, a clear leaves zero or, meeting an
        event, one, and a read returns the value before that cycle's event
      - PDR
+
+``clus_tiers`` and ``clus_tiers_long`` are bounded checks. CI runs
+``clus_tiers`` at depth 29, which says nothing about cycles after the first 29
+from reset. ``make formal-long`` runs ``clus_tiers_long`` at depth 35. Its
+file list had been left from before the clusterer was split into sub-units,
+so it stopped at elaboration until the list was brought in line with
+``clus_tiers``. The job then passed at depth 35, on the tree before the last
+renames in ``igz_clus_horizon``, which changed no logic.
+
+The harness starts on the grid where the first tier-0 batch completes a
+batch of every tier of the plan. The clusterer takes the plan at that first
+batch, so every tier starts with a searched time one sample before the
+start, while the first batches of tiers 1, 2 and 3 begin 4, 12 and 28
+decimated samples before it. The interface specification rules this out,
+because a plan of more than one tier starts at a multiple of
+``4 x 2^(T-1)`` and tier batches never straddle it.
+
+We simulated the harness under Verilator with random inputs within its
+assumptions, using a driver that is not kept in the tree and counting the
+reset cycle as cycle 0:
+
+- Within cycles 0 to 28 only the batch ends of the first two sweeps (tier 0
+  at the start, then tier 1) release records. With two tiers the order
+  assertion meets records of both tiers. With three or four tiers it meets
+  only tier-1 records of samples before the start, which leave because
+  tiers 2 and 3 count as searched up to the start.
+- Cycles 29 to 34 add the release of a third sweep (the second tier-0 batch
+  with two tiers, the first tier-2 batch with three or four) only when the
+  first three sweeps hold at most one hit, so no record released there is
+  compared with another. With two tiers the release of the second sweep
+  gave three records instead of two.
+- With three or four tiers the assertion fails from cycle 36, when a tier-2
+  record of a sample before the start leaves after a later tier-1 record.
+  Each of the 2,575 failing releases in 20,000 runs of 200 cycles had its
+  later record before the start. None of 900,000 runs of 36 cycles failed.
+- Started at a multiple of 32 instead, as the specification requires, the
+  harness gave no failure in 40,000 runs of 300 and 400 cycles, and its
+  first records left in cycles 32, 68 and 140 with two, three and four
+  tiers.
+
+A bound that reaches cycle 36 therefore fails on the harness's start alone.
+The order across three and four tiers is not checked formally at any depth
+that has been run, and it rests on the simulated cases and the ``clus`` unit
+bench.
+
+The cover job was reported to reach records of two tiers one after the
+other in cycle 28, and an earlier simulated run gave the first records in
+cycles 27, 39 and 51 with two, three and four tiers. Both figures were
+taken before the clusterer was split. Our simulation of this tree gives
+cycle 27 for the two tiers and 26, 38 and 50 for the first records with one
+hit a sweep in lane 3 and ``W = 0``. The cover job has not been run again
+to settle the difference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - processor time (s)
+     - wall time (min)
+   * - ``clus_tiers``, depth 29
+     - 329
+     - 12, on the shared machine at a load average of about 33
+   * - ``clus_tiers_long``, depth 35
+     - 735
+     - 86, run at the lowest priority beside four layouts and CI
+   * - ``clus_tiers_cover``
+     - 237
+     - 7, beside that run
 
 The window-4 job took 514 s of processor time (10 to 40 minutes of wall time
 on a loaded machine). The environment of the window proofs and what they
@@ -1455,9 +1932,12 @@ the tree.
 Continuous integration
 ----------------------
 
-CI runs its steps side by side. Every top-level row runs once, under
-Verilator. The unit and system rows run under both simulators, under Verilator
-for their coverage.
+CI runs its steps side by side. Every top-level row of the one- and four-beam
+lists runs once, under Verilator. The unit and system rows run under both
+simulators, under Verilator for their coverage. Every row of the tiered list,
+its top-level rows and its two occupancy rows, runs under both simulators, so
+that the simulator also sees the tiered build. The list also holds two
+clusterer bench rows and a script row that runs no simulator.
 
 .. list-table::
    :header-rows: 1
@@ -1467,7 +1947,7 @@ for their coverage.
      - simulator and states
      - start state
    * - ``make coverage``
-     - every unit, top-level and system row of both lists, both variants
+     - every unit, top-level and system row of the three lists, both variants
      - Verilator, two states, assertions on
      - random for top-level rows, zero for unit and system benches
    * - ``make test VARIANT=stream,pkt KINDS=unit,system,pytest,script``, and
@@ -1475,12 +1955,18 @@ for their coverage.
      - every unit and system row, the model's tests and the target scripts
      - the simulator, four states, assertions on
      - unknown until reset
+   * - ``make test VARIANT=stream,pkt TIERS=4``
+     - every row of the tiered list (a test step that finds no row fails)
+     - the simulator, two states for top-level rows, four for the others,
+       assertions on
+     - random in the DUT for top-level rows, unknown for the others
    * - ``make mutants``
      - the test of each planted fault, on a copy of the RTL
      - the simulator, as ``make test`` runs that test
      - random in the DUT for top-level tests, unknown for unit benches
    * - ``make formal``, ``make lint``, ``make elab``
-     - every job, both tops at one and four beams
+     - every job but ``clus_tiers_long``, both tops at one and four beams
+       and at four tiers
      - no simulation
      -
 
@@ -1497,19 +1983,33 @@ the simulator, including the top-level tests that the faults name.
 ``make test`` without ``KINDS`` runs the whole list under the simulator, as
 before.
 
-Under Verilator from the random start, ``top_regs``, ``top_pulse_widths``,
-``top_reset_one_cycle``, ``top_random_s1``, ``top_pkt_first_cycle``,
-``top_pkt_reset_mid_frame``, ``fb_interleave_fixed`` and
-``fb_reset_one_cycle`` were run and pass. The whole list has not yet been run
-that way, so a row that leans on a zero start in the testbench would first
-show in CI.
+The simulator's tiered step runs the whole tiered list, which now has 99
+rows over both tops. CI once ran only a sample of eight of them under the
+simulator. When the list had 62 rows, all of them passed under the simulator
+with one worker on the shared machine, in 845 s of processor time and 932 s
+of wall time, against 92 s and 134 s for the sample. In the last CI run
+before the newest rows were added (87 rows, two workers, on a machine also
+running four layouts), the step took 1,544 s of wall time. In a whole CI
+run of this tree on an otherwise idle machine (99 rows) it took 926 s, and
+the whole run 2,298 s, of which the coverage step took 2,297 s.
+
+CI's coverage step runs every top-level row of the three lists under
+Verilator from the random start. Its first whole run found two unit benches
+(``scr`` and ``norm_tiers``) failing under Verilator 5.052 and passing under
+the simulator. Their drivers dropped valid at the end of a task and raised it
+again at the start of the next call in the same time step, and that Verilator
+keeps the first of two nonblocking writes of one variable in a time step, so
+it saw a gap in valid that the drivers did not see. The drivers now drop
+valid only where they go idle. The same release evaluates ``inside`` with a
+negative bound wrongly, so the range check of the tier sums in ``igz_scr``
+uses plain compares.
 
 ``.ci/run`` gives ``make coverage`` one worker a core and the other steps
 one to three workers each, so the machine is overcommitted while the
-Verilator builds compile, and the short steps fill the gaps. A whole run has
-not been timed since the steps were put side by side, because the machine was
-shared. We timed single jobs with ``JOBS=1`` and read their CPU time (user
-and system, case generation included):
+Verilator builds compile, and the short steps fill the gaps. Before the
+whole run of the final tree was timed (38 minutes, above), we timed single
+jobs with ``JOBS=1`` and read their CPU time (user and system, case
+generation included):
 
 .. list-table::
    :header-rows: 1
@@ -1550,6 +2050,12 @@ and system, case generation included):
    * - formal, all eleven jobs one after another, and ``prx_win_w4`` alone
      - 872, 514
      -
+   * - tiered rows, the eight of CI and all 62, one worker
+     - 92, 845
+     - not timed
+   * - formal, ``clus_tiers`` at depth 29 and ``clus_tiers_cover``
+     - 329, 237
+     -
 
 From these we estimate the CPU time of a run:
 
@@ -1565,13 +2071,21 @@ From these we estimate the CPU time of a run:
   they name.
 * Formal, about 15 minutes.
 * Lint and elab, about 2 minutes.
+* The tiered list, about 43 minutes: 16 for its 62 rows under Verilator
+  (845 s times 1.13), 17 for the two testt builds (taken as equal to the one
+  timed), 9 for the two ``clus_tiers`` jobs, and 1.5 for the simulator's
+  sample.
 
-The sum, about 177 CPU minutes, keeps 8 cores busy for 22 minutes. The
+The sum before the tiered list, about 177 CPU minutes, keeps 8 cores busy for
+22 minutes, and with it about 220 CPU minutes keep them busy for 28. The
 longest single jobs (a top-level build on two threads, about 4 minutes, the
 window-4 proof, about 9, and the S/N target script, about 4) are shorter,
-so we expect about 25 minutes for the whole run on an idle 8-core machine,
-against the 54 that the earlier run, with every row under both simulators and
-the steps one after another, took there.
+so we expected about 30 minutes for the whole run on an idle 8-core
+machine, against the 54 that an earlier run without the tiered list, with
+every row under both simulators and the steps one after another, took there.
+The whole run of the final tree took 38 minutes, because the coverage step
+alone, with the tiered rows and every bench built under Verilator, ran for
+all of it.
 
 Line and branch coverage
 ------------------------
@@ -1657,8 +2171,8 @@ later draw never rewrites earlier rows. ``make mutants`` applies every row
 whose test is listed in ``dv/mutants/enabled.txt`` and runs that test on the
 copy. A row is applied at its line, or at the only line of the file that
 holds the same text. A test whose name begins with ``fb_`` runs on the
-four-beam test build, and ``make mutants IDS=37,38`` runs chosen rows,
-enabled or not.
+four-beam test build, a test of the tiered list runs on the testt build, and
+``make mutants IDS=37,38`` runs chosen rows, enabled or not.
 
 A row is caught when its test fails by a check, an assertion or the cycle
 watchdog of the testbench. A build error, a wall-clock time-out or a line
@@ -1702,6 +2216,49 @@ After the four-beam changes the proofs of rows 3 and 22 were run again and
 pass, and row 46 was proved on the four-beam test build. The files of rows
 26 and 35 did not change.
 
+Rows 50 to 61 were drawn in the lines that the tier work added or changed.
+``draw.py --since`` keeps to the lines that ``git diff -w`` shows as added
+since a revision, and the draw named the last commit before the tiers. The
+files were ``igz_scr``, ``igz_norm_decim``, ``igz_dbuf``, ``igz_dly``,
+``igz_box`` and the register, S/N and clusterer files, and each row's test is
+the unit bench of its file (``dv/mutants/unit_tests_tiers.txt``). The
+``dedisp``, ``snr``, ``clus`` and ``regs`` benches each hold a TIERS = 4
+bench beside the one-tier ones, so these rows run like any other unit row.
+The draw took no line of ``igz_scr``, which held 73 of the 391 lines in the
+pools.
+
+We ran the tier rows with ``make mutants IDS=50,...,61`` (seed 1, two jobs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - caught
+     - 9 (50 to 55, 57, 58, 60)
+   * - proved equivalent
+     - 2 (59, 61)
+   * - left the table, does not build
+     - 1 (56)
+
+Row 54 left the table after that run. The later split of the clusterer
+refuses its fault at elaboration, so it no longer builds (the table's
+comments give the reason), and the table keeps 8 caught tier rows.
+
+Rows 59 and 61 let a loop of the slot control of ``igz_dbuf`` run one pass
+past ``CONTEXTS``, and that pass only writes entries that do not exist. Row
+61 is row 46 drawn again, because the tier work changed its line. Both were
+proved on the tiered test build (NCHAN = 32, TIERS = 4), each with all 1,437
+partitions passing by induction of depth 5 (5 and 4 minutes, two jobs).
+Row 56 made the assignment to the tier field of a staged tag a bare
+compare. The draw reads a ``<=`` after a field of an indexed name as a
+compare, so such a line gets a fault that does not build.
+
+The tier changes moved 22 rows. Twenty kept their line's text, and rows 9
+and 43 keep their fault on a rewritten line (the table's comments give
+both). We ran all 22 again on the tiered tree: 18 were caught, and 3, 12, 22
+and 29 still pass their tests and count by their earlier proofs.
+
 Row 12 lets the one-hot encoder of ``igz_clus_table`` read one bit past the
 end of its input. That bit is out of range, and the only value it could add,
 ``idx_t'(ENTRIES)``, is zero because ENTRIES is a power of two, so no port
@@ -1727,7 +2284,7 @@ interface specification* recommends in its section *Search plan*, with
 ``SK_LO`` and ``SK_HI`` computed from the statistics of the synthetic sky.
 Each prints the plan and the excision steps it ran, its figures and a loss
 budget (the S/N of every pulse after each stage of the chain), and ends with
-``PASS`` or ``FAIL``. Each takes a few minutes.
+``PASS`` or ``FAIL``. The one-tier measurements take a few minutes each.
 
 .. code-block:: sh
 
@@ -1736,6 +2293,13 @@ budget (the S/N of every pulse after each stage of the chain), and ends with
    python3 -m igz_model rfi-target                # --no-packet leaves out the packet variant
    python3 -m igz_model snr-target --beams 4
    python3 -m igz_model rfi-target --beams 4
+   python3 -m igz_model snr-target --tiers 4
+   python3 -m igz_model rfi-target --tiers 4
+
+``make targets4`` and ``make targetst`` run the four-beam and the tiered pair
+of these commands, outside CI. With ``JOBS=2`` on a loaded 8-core machine,
+``make targetst`` took 872 seconds for S/N and 306 for RFI, and the two
+commands of ``make targets4`` took 914 and 598 seconds.
 
 With ``--beams 4`` either measurement runs every beam of a four-beam build
 under one plan, each beam with its own pulses, sky and RFI (and in the packet
@@ -1743,7 +2307,95 @@ part its own loss and reordering), the beams interleaved on the input. The
 S/N measurement runs on ``full4`` with 256 trials and its pulses per beam,
 the RFI measurement on ``test4`` with 32 trials, its pulses and its spectra
 of noise per beam. Every beam must meet the single-beam figures, and the
-scripts print them per beam. They take about four times as long.
+scripts print them per beam.
+
+On the final model (``make targets4``, seed 11) the RFI measurement finds
+100 of 100 pulses in every beam of both variants and gives no false
+candidate, so the RFI target is met in every beam.
+
+With ``--tiers 4`` the S/N measurement runs the far-reaching example plan of
+the interface specification on ``fullt`` (trials 160, 80, 240 and 480,
+``DM0`` 0, 80, 80 and 160, regions 256, 256, 512 and 1,024 samples, largest
+``COEF`` 102,220). Each tier gets 200 pulses of its own in 4 streams, 384
+decimated samples apart, on its own trial grid, with widths of 1 to 16 of its
+samples. Each stream starts its pulses once tier 3 has left its blanking.
+The float ideal of a tier dedisperses the unquantized powers at the
+injection's delays in decimated samples, sums them on the tier's sample grid
+and correlates them with the pulse as that grid sees it, so a pulse that
+straddles tier samples loses what the grid costs and no more. The model's
+peak is the highest hit of the pulse's tier within 3 trials, 3 tier samples
+before and 18 after the pulse end. Tier 0 must reach 0.80 of its ideal for
+every pulse. Tiers 1 to 3 are measured, and every pulse under 0.80 is listed
+with its scrunch phase, the position of its first decimated sample in its
+tier sample. Pulses of different tiers are kept in different streams,
+because a pulse of another tier passes through a tier's highest trials and
+raises its noise estimate.
+
+The RFI measurement with ``--tiers 4`` runs the same plan scaled to ``testt``
+(16 trials per tier, the DM step at 0.9 of the tier nearest its limit) with
+the RFI, excision and loss of the one-tier measurement. Its 100 pulses take
+the four tiers in turn, each at ideal S/N 15 at its tier's resolution, and a
+pulse is found by a record within 20 tier samples before and 8 after it
+whose position range, widened by 2 trials of the tier, holds the pulse.
+
+Results on the model from ``make targetst``, seed 7 for S/N and 11 for RFI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - tier 0
+     - tier 1
+     - tier 2
+     - tier 3
+   * - S/N ratio, mean and lowest
+     - 0.916, 0.811
+     - 0.872, 0.692
+     - 0.817, 0.621
+     - 0.721, 0.533
+   * - S/N pulses under 0.80, of 200
+     - 0 (target met)
+     - 14
+     - 79
+     - 173
+   * - RFI pulses found, stream and packet
+     - 24, 24 of 25
+     - 24, 24 of 25
+     - 25, 25 of 25
+     - 25, 25 of 25
+
+Both RFI variants find 98 of 100 pulses and give no false candidate over
+50,000 spectra, so the RFI target is met. Both miss the same two pulses, the
+tier-0 pulse of width 11 at spectrum 21,905 and the tier-1 pulse of width 1
+at spectrum 31,511.
+
+The losses of tiers 2 and 3 grow with the width. In a one-off run outside
+the script, on one stream of 12 tier-3 pulses, we took the S/N of a float
+search on the tier grid with the tier's delays after each stage. It is 0.872
+of the ideal on the unquantized data, 0.808 after the running normalization
+and 0.798 after both requantizations, so most of the extra loss comes from
+normalization of pulses that last up to 128 decimated samples.
+
+``make targetst`` prints every pulse of tiers 1 to 3 under 0.80 with its
+stream, spectrum, trial, width and scrunch phase. Their count per scrunch
+phase is given below. The script does not print how many pulses of each
+phase were injected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tier
+     - scrunch phases
+     - pulses under 0.80, by phase
+   * - 1
+     - 0, 1
+     - 13, 1
+   * - 2
+     - 0 to 3
+     - 28, 16, 12, 23
+   * - 3
+     - 0 to 7
+     - 16, 19, 27, 27, 22, 22, 24, 16
 
 S/N. We inject 200 top-hat pulses on the DM grid of a full-width build (256
 channels, ``NDM = 256``, deepest delay 500 samples), with widths 1 to 16 in
@@ -1911,10 +2563,10 @@ so a young estimate spreads by several percent. This is the cost of starting
 the search after 8 warm-up sweeps, which the measurement does so that the
 first pulses are searched.
 
-On the four beams of ``full4`` (``snr-budget --seed 7 --beams 4``), with the
-first form of the dither and not run again on the final one, 797 of
-800 pulses reach 0.80, the lowest at 0.793, and the stage means match those
-of seed 8 within 0.01. The three pulses under 0.80 are of the same kind:
+On the four beams of ``full4`` (``make targets4``, pulse seed 7) the final
+model puts 798 of 800 pulses at 0.80 or more, the lowest at 0.782. The mean
+ratio is 0.907, 0.907, 0.905 and 0.908 in beams 0 to 3. The two pulses under
+0.80 are each the first pulse of their stream:
 
 .. list-table:: Four-beam pulses under 0.80, pulse seed 7
    :header-rows: 1
@@ -1923,34 +2575,29 @@ of seed 8 within 0.01. The three pulses under 0.80 are of the same kind:
      - spectrum
      - trial
      - width
-     - ``truedev``
-     - ``estimate``
-     - model
-   * - 3
-     - 645
-     - 104
-     - 10
-     - 0.878
-     - 0.794
-     - 0.794
-   * - 2
-     - 1028
-     - 156
-     - 13
-     - 0.846
-     - 0.786
-     - 0.794
+     - ideal S/N
+     - model S/N
+     - ratio
    * - 1
      - 646
      - 233
      - 14
-     - 0.876
-     - 0.792
-     - 0.793
+     - 20.09
+     - 15.71
+     - 0.782
+   * - 3
+     - 645
+     - 104
+     - 10
+     - 23.01
+     - 18.35
+     - 0.797
 
-Each is the first or second pulse of its stream, and each loses 7 to 10% at
-the young estimate of the deviation. The README lists the pulses under 0.80
-as a known issue.
+The four-beam loss budget (``snr-budget --seed 7 --beams 4``) was run only
+with the first form of the dither. There the same two pulses, and a third in
+beam 2, lost 7 to 10% at the young estimate of the deviation. It has not
+been run on the final form. The README lists the pulses under 0.80 as a
+known issue.
 
 RFI. At the test build (32 channels, 64 trials) we add on-off carriers of 3
 sigma in 8 channels and a broadband impulse of 5 sigma every 1,000 spectra.

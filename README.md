@@ -10,7 +10,9 @@ plan over AXI4-Lite. The block ships with a stream input and a packet input.
 
 This is release 1.0 of the single-beam block, in both variants. The same RTL
 also builds with `BEAMS=4` as a search of four formed beams that share the
-engines (see *Four-beam build*), which is new since 1.0.
+engines (see *Four-beam build*), and with `TIERS=4` as a search that adds
+time-scrunched tiers of higher DMs to the single beam (see *Tiered search*).
+Both are new since 1.0.
 
 ```
  spectra (AXI4-Stream, 64-bit)        Ethernet/IPv4/UDP frames (AXI4-Stream, 64-bit)
@@ -22,6 +24,8 @@ engines (see *Four-beam build*), which is new since 1.0.
     igz_norm    decimation 1..8, running mean and variance, 4-bit requantization
         |
     igz_rfi     static mask, zero-DM subtraction, impulse blanking, spectral kurtosis
+        |
+   (igz_scr)    TIERS=4 only: time-scrunched tiers 1 to 3, sent after tier 0
         |
     igz_dbuf    four staging slots, 16 banks of 16 channels x 2,048 samples
      |    ^
@@ -97,6 +101,9 @@ The unit notes in `doc/` give the arithmetic of each stage,
 | full4 | 256 | 16 | 1,024 (256 per beam) | four beams, `make synth BEAMS=4` |
 | layout4 | 64 | 4 | 256 (64 per beam) | four beams, `make pnr BEAMS=4` |
 | test4 | 32 | 2 | 128 (32 per beam) | four-beam simulation, `make gls BEAMS=4` |
+| fullt | 256 | 16 | 1,024 (shared by four tiers) | tiered search, `make synth TIERS=4` |
+| layoutt | 64 | 4 | 256 (shared by four tiers) | tiered search, `make pnr TIERS=4` |
+| testt | 32 | 2 | 64 (shared by four tiers) | tiered simulation, `make gls TIERS=4` |
 
 ## Four-beam build
 
@@ -130,24 +137,74 @@ The interface specification's section *Four-beam build* gives the ports,
 registers and rules, and `doc/design_review.rst` the review of the plan
 (FB-1 to FB-6) with the tests that cover it.
 
+## Tiered search
+
+With the parameter `TIERS=4` the single-beam tops also search DMs whose
+delays reach past a one-tier delay line, on time-scrunched data. Tier `k`
+(0 to 3) works on samples of `2^k` decimated samples and on trials `2^k` DM
+steps apart, with its delays counted in its own samples through the same
+`COEF`. The tiers share the delay lines, the trial rows and the engine time,
+each in a part that the plan sets. With regions of 256, 256, 512 and 1,024
+samples, 160, 80, 240 and 480 trials and a largest `COEF` of 102,220 (1.56
+samples per DM step) the deepest delay is 7,976 decimated samples, against
+2,040 for a one-tier plan. `TIERS=1` is the
+released block, and a plan of one tier on the tiered build gives the
+released records bit for bit.
+
+- `igz_scr`, between `igz_rfi` and `igz_dbuf`, keeps per-channel running
+  sums of tiers 1 to 3 in a two-port RAM, requantizes a completed tier
+  sample to 4 bits by a shift-and-add `1/sqrt(2)` with rounding half up, and
+  sends each completed tier spectrum as a pass of its own while excision
+  waits.
+- A plan switch with tiers on either side waits for a multiple of
+  `4 x 2^(T-1)` decimated samples, so no tier sample or batch straddles it.
+- The delay buffer stages four batches per tier and sweeps them in the order
+  they complete. Each tier reads its own plan-set region, which wraps on its
+  own. With two or more tiers every sweep runs upward from a base RAM of
+  `COEF x DM0_k`, formed by shift-and-add at the switch.
+- Box and S/N rows sit at the tier's base row plus the trial, S/N groups
+  never span two tiers, and every tier is blanked for its own largest delay
+  and warm-up in its own samples.
+- One cluster table, release queue and candidate FIFO serve every tier, on
+  common axes of decimated time and one-tier trial position. A cluster near
+  or across a tier boundary waits on the coarser tier, so a pulse seen by
+  two tiers gives one trigger and one record, and records leave in time
+  order across tiers. Records carry the tier, the trial within it, the width
+  in its samples and the DM range in one-tier trials.
+- The plan gains `PLAN_TIERS` and per tier `NDM_k`, `DM0_k` and `REGION_k`
+  in a register block at 0x800, validated with causes of their own.
+  `TIERS=4` with `BEAMS=4` stops at elaboration.
+
+The interface specification's section *Tiered search* gives the plan,
+registers, arithmetic, record layout and trigger bound, and
+`doc/design_review.rst` the review of the plan (TS-1 to TS-4) and of the RTL
+(TS-5 to TS-7), each with the tests that cover it.
+
 ## Running
+
+The tests and the model need the Python packages of `dv/requirements.txt`
+(`python3 -m pip install -r dv/requirements.txt`), and the packet cases need
+its scapy.
 
 | command | what it does |
 |---|---|
 | `make test VARIANT=stream` | unit and top-level tests of the stream top and the target measurements under the simulator; `VARIANT=pkt` for the packet top, `VARIANT=stream,pkt` for both; `KINDS=unit,system,pytest,script` runs only the rows of the kinds named |
-| `make test TEST=name SEED=n` | one test with seed `n` for the bench's timing, the simulator and the case noise |
+| `make test TEST=name SEED=n` | one test, or several separated by commas, with seed `n` for the bench's timing, the simulator and the case noise |
 | `make test TEST=top_random SEED=n` | the constrained-random case drawn from seed `n`, of the packet top with `VARIANT=pkt` |
 | `make test BEAMS=4 VARIANT=...` | the four-beam tests of `dv/tests/tests4.txt` on the test4 build (full4 for the occupancy row); `TEST=top_random SEED=n` draws a four-beam case; `BEAMS=4` also selects the four-beam builds for `lint`, `elab`, `synth`, `pnr` and `gls` |
+| `make test TIERS=4 VARIANT=...` | the tiered tests of `dv/tests/tests_tiers.txt` on the testt build (fullt for the occupancy rows); `TIERS=4` also selects the tiered builds for `lint`, `elab`, `synth`, `pnr` and `gls`, and is refused together with `BEAMS=4` |
 | `make lint VARIANT=...` | Verilator `-Wall` and slang on the full, layout and test builds |
 | `make elab VARIANT=...` | elaboration refusing latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs, side by side: delay-line pointers (one beam, and four beams with their regions), FIFO, skid buffer, release order, trigger count (one beam, and per beam at four), packet reorder window at windows 2 and 4 and with four beams at window 2, counter saturation and clear |
+| `make formal` | SymbiYosys proofs, side by side: delay-line pointers (one beam, four beams with their regions, and four tiers with regions moved by a plan switch), FIFO, skid buffer, release order (across tiers only as a check bounded at 29 cycles, see *Known issues*), trigger count (one beam, and per beam at four), packet reorder window at windows 2 and 4 and with four beams at window 2, counter saturation and clear |
+| `make formal-long` | the release order across tiers bounded at 35 cycles (outside CI, 86 minutes at the lowest priority on a loaded machine) |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes to over an hour each) |
-| `make coverage` | every unit, top-level and system row of both variants at one and four beams under Verilator with assertions on, the top-level rows from a random start state: their results and the line and branch coverage of the RTL; `TEST=a,b` runs chosen rows |
+| `make coverage` | every unit, top-level and system row of both variants at one and four beams and at four tiers under Verilator with assertions on, the top-level rows from a random start state: their results and the line and branch coverage of the RTL; `TEST=a,b` runs chosen rows |
 | `make model` | the reference model's own tests |
+| `make targets4`, `make targetst` | the S/N and RFI measurements of the model on every beam of the four-beam builds and on every tier of the tiered builds (outside CI) |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 30 and 42 minutes for the two variants run side by side with `JOBS=4` on a loaded machine) |
-| `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 35 to 40 minutes each for the layout and layoutt builds of both variants, four run side by side with `JOBS=2` and `JOBS=3`) |
+| `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top and `TIERS=4` its testt build |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
 known issues in `dv/tests/known_issues.txt`. A listed known issue still runs,
@@ -159,71 +216,104 @@ on and the top-level rows from a random start state, and measures coverage.
 `make test VARIANT=stream,pkt KINDS=unit,system,pytest,script` and the same
 with `BEAMS=4` run the unit benches and system rows under the simulator, in
 four states from unknown values, and the model's tests and target scripts.
+`make test VARIANT=stream,pkt TIERS=4` runs every row of the tiered list,
+which has top-level rows, two system rows, two clusterer bench rows and a
+script row, under the simulator as well. A
+test step that finds no row fails.
 `make mutants` runs the test of each planted fault under the simulator, and
-`make formal`, lint and elab of both tops at one and four beams run beside
-them. The four-beam rows are in `dv/tests/tests4.txt`. Each step's log is kept
+`make formal`, lint and elab of both tops at one and four beams and at four
+tiers run beside them. The four-beam rows are in `dv/tests/tests4.txt` and the
+tiered rows in `dv/tests/tests_tiers.txt`. Each step's log and time are kept
 in `build/ci/`, and a failing step fails the run. The split is argued in
 *Verification*, section *Continuous integration*, with an estimate of about 25
-minutes on an idle 8-core machine from timed samples. A whole run of
-`.ci/run` on a clean clone with an empty HOME took 38 minutes on an 8-core
-machine that was also running synthesis and gate-level runs of both builds
-and other jobs, so the half hour it should take has not yet been shown. The
-tools behind these targets, their versions and commands are in `tools/`
+minutes on an idle 8-core machine from timed samples, made before the
+tiered rows were added. A whole run of `.ci/run` on a clean clone of this
+tree with an empty HOME took 38 minutes (2,298 s) on an 8-core machine with
+no other jobs. Its longest step was `make coverage` (2,297 s), then formal
+(1,143 s) and the tiered list under the simulator (926 s). The tools behind
+these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
 ## Measured results
 
-The single-beam figures below were measured on the release 1.0 RTL, except
-where a row says *final RTL*, which is the RTL of this README (with the packet
-deadline change, the requantization dither and the shared parking and
-settings logic). The layouts, synthesis and gate-level runs of the final RTL
-were made before its last change, which touched only assertion code of the
-requantizer (`igz_norm_quant.sv`, outside synthesis).
+Every figure below was measured on the RTL of this README unless its row
+says otherwise. The S/N and RFI rows come from the model, which the
+bit-exact top-level cases tie to the RTL. The layouts, synthesis and
+gate-level runs were made on this RTL before its last change, which
+rewrote one assertion of `igz_scr` (outside synthesis) alongside a fix of
+two unit benches.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | engine occupancy, full build, 300 spectra at 6,144 cycles | at most 70% | 66.97% | `make test TEST=target1_occupancy` |
 | spectra lost in that run | 0 | 0 | `make test TEST=target1_occupancy` |
 | trigger latency after the last spectrum of a sweep | within W + 8 periods | every trigger of every top-level case of both variants within its bound | `make test VARIANT=stream,pkt` |
-| S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | final RTL, pulse seed 7: 200 of 200, lowest 0.804, mean 0.907 (seed 8: 200 of 200, lowest 0.804; seed 9: 198 of 200, see *Known issues*) | `make test TEST=target3_snr` |
+| S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | pulse seed 7: 200 of 200, lowest 0.804, mean 0.907 (an earlier model run gave seed 8: 200 of 200, lowest 0.804; seed 9: 198 of 200, see *Known issues*) | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
-| line and branch coverage of the RTL, both variants at one and four beams | 90% each | final RTL: 99.9% lines (3,938 of 3,942), 98.9% branches (1,742 of 1,762), over 250 runs; the top-level rows alone, one beam: stream 97.7% / 95.3%, packet 98.0% / 95.7% | `make coverage` |
-| planted faults caught | 30, at most two waived | final RTL, 47 rows: 38 caught, 7 proved equivalent, 2 waived; two rows left the table (line gone, does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | final RTL, stream: setup +1.577 / +3.567 ns, hold +0.233 / +0.094 ns, 0 DRC, 0 unrouted, 233,568 cells, 17 macros, 53% utilization; packet: setup +1.581 / +3.735 ns, hold +0.203 / +0.104 ns, 0 DRC, 0 unrouted, 243,155 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| routed netlist equal to the RTL | proved | final RTL, equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | final RTL, with clock gates: stream 12,786, packet 13,584; without them, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| full build, slow corner, 10.4 ns | no negative slack | final RTL, met by the synthesis estimate of the layout: stream 0.05 ns to spare, 226,631 cells, 55,332 flops, 48 macros; packet 0.12 ns to spare, 225,850 cells, 53,779 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
-| synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | final RTL, stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
+| line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.9% lines (4,535 of 4,541), 98.9% branches (2,017 of 2,039), over 351 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
+| planted faults caught | 30, at most two waived | 57 rows: 46 caught, 9 proved equivalent, 2 waived; four drawn rows left the table (line gone, or the fault does not build) | `make mutants`, `make mutant-proofs` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.620 / +3.618 ns, hold +0.198 / +0.115 ns, 0 DRC, 0 unrouted, 222,803 cells, 17 macros, 52% utilization; packet: setup +1.768 / +3.667 ns, hold +0.330 / +0.149 ns, 0 DRC, 0 unrouted, 231,314 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 12,448, packet 13,302; without them, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.51 ns to spare, 223,386 cells, 55,331 flops, 48 macros; packet 0.08 ns to spare, 223,331 cells, 53,780 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
 of fan-out 64 that synthesis leaves to the layout, the same runs report a
-worst slack of -6.37 ns (stream) and -6.63 ns (packet) on the final RTL. The
-full build has not been placed.
+worst slack of -5.75 ns (stream) and -7.25 ns (packet). The full build has
+not been placed. The four layouts of the layout and layoutt builds took 35
+to 40 minutes each, run side by side with `JOBS=2` and `JOBS=3`.
 KLayout DRC and LVS and power analysis have not been run.
 
 ### Four-beam build
 
-Rows marked *final RTL* were measured on the RTL of this README. The other
-four-beam rows were measured on the RTL of the first four-beam build, before
-the packet deadline change, the requantization dither and the shared parking
-and settings logic, and were not run again.
+The layout4 rows were measured on the RTL of the first four-beam build,
+before the packet deadline change, the requantization dither, the shared
+parking and settings logic and the tiered search, and were not run again.
+The S/N and RFI rows come from the model.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | final RTL: 69 rows pass, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
-| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | final RTL: 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
-| spectra lost in that run, per beam | 0 | 0 in every beam (300 accepted, no slot drop, no fill) | `make test BEAMS=4 TEST=target4_occupancy` |
+| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 68 top-level rows pass, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
+| engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
+| spectra lost in that run, per beam | 0 | 0 in every beam | `make test BEAMS=4 TEST=target4_occupancy` |
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
-| S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | missed: 794 of 800; beam 0 200 of 200 (lowest 0.801), beam 1 199, beam 2 196, beam 3 199 (lowest 0.786, widths 12 to 14) | `make targets4` |
-| RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
-| full4 build, slow corner, 10.4 ns | no negative slack | final RTL, met by the synthesis estimate of the layout: stream 0.07 ns to spare, 311,435 cells, 80,169 flops, 55 macros; packet 0.16 ns to spare, 336,732 cells, 86,988 flops, 57 macros (worst slack by ideal clocks -6.19 and -8.27 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
+| S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
+| RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
+| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.04 ns to spare, 312,906 cells, 80,169 flops, 55 macros; packet 0.13 ns to spare, 335,204 cells, 86,988 flops, 57 macros (worst slack by ideal clocks -6.67 and -8.05 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| line and branch coverage, four-beam top-level rows of both variants | 90% each | final RTL: stream 98.8% lines / 95.8% branches, packet 98.9% / 96.2% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
-| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | final RTL: 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
+| line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.3% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
+| synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
+
+### Tiered build
+
+The S/N and RFI rows come from the model alone (seeds 7 and 11), measured by
+`make targetst` outside CI, so they stand for the RTL only through the
+bit-exact tiered cases.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| tiered tests, both variants, testt build | every record, trigger and counter as the model gives them | 99 rows, 98 pass; `clus_tier_skip` fails as a listed known issue (TS-8) | `make test TIERS=4 VARIANT=stream,pkt` |
+| engine occupancy, fullt build, 300 spectra at 6,144 cycles, four tiers of 256 rows | at most 70% | 31.64% | `make test TIERS=4 TEST=target_t_occupancy` |
+| engine occupancy, the same with 976 rows in tier 0 and 16 in each other tier | at most 70% | 65.01% | `make test TIERS=4 TEST=target_t_occupancy_tier0` |
+| spectra lost in those runs | 0 | 0 in both | `make test TIERS=4 TEST=target_t_occupancy`, `make test TIERS=4 TEST=target_t_occupancy_tier0` |
+| trigger latency of every tier | within W + 8 periods of the tier the cluster waits on | every trigger of every tiered case within the exact bound that the model gives its record. With W 4 the bound is 12 periods of the tier, and the latest trigger of each tier in `tier_latency_decim1` came 5.0, 4.9, 4.7 and 4.4 periods after its batch (4.5, 4.5, 4.3 and 4.2 in `tier_latency_decim8`) | `make test TIERS=4 VARIANT=stream,pkt` |
+| S/N against the float matched filter, 200 pulses per tier on fullt | tier 0: every pulse at 0.80 or more; tiers 1 to 3: measured | tier 0: 200 of 200 at 0.80 or more, mean 0.916, lowest 0.811; tier 1: mean 0.872, lowest 0.692, 14 under 0.80; tier 2: mean 0.817, lowest 0.621, 79 under; tier 3: mean 0.721, lowest 0.533, 173 under (see *Known issues*) | `make targetst` |
+| RFI test, testt build, four-tier plan, 25 pulses per tier at ideal S/N 15 found | at least 95% | stream 98 of 100, packet (1% loss, 0.5% reordering) 98 of 100 | `make targetst` |
+| RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make targetst` |
+| fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.16 ns to spare, 284,008 cells, 63,299 flops, 56 macros; packet 0.24 ns to spare, 282,212 cells, 61,739 flops, 57 macros (worst slack by ideal clocks -7.03 and -4.91 ns) | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
+| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.417 / +3.580 ns, hold +0.172 / +0.095 ns, 0 DRC, 0 unrouted, 288,648 cells, 19 macros, 61% utilization; packet: setup +1.313 / +3.513 ns, hold +0.177 / +0.139 ns, 0 DRC, 0 unrouted, 299,278 cells, 20 macros, 63% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| hold buffers inserted in the layoutt build | none set by the requirements | stream 14,397, packet 14,390 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| synthesized testt build of the stream top from unknown values | every control output known out of reset, one tiered case passes | 9 of 9 control outputs known from reset release, `tier_pulse_each` passes (2,400 spectra, 4 records, 4 triggers) | `make gls TIERS=4` |
+| line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.3% / 94.0% (the whole figure is in the row of the single-beam table) | `make coverage` |
+| planted faults in the tiered code | each caught or proved equivalent | 10 rows drawn in the tier changes, 5 of them in control logic: 8 caught, 2 proved equivalent (two further rows left the table) | `make mutants`, `make mutant-proofs` |
+| delay-line pointer safety with regions of unequal size | proved | the `dbuft` job passes | `make formal` |
+| released records never go backward across tiers, at small sizes | proved | bounded: passes at depth 29 (`clus_tiers`) and at depth 35 (`clus_tiers_long`), which reach releases of two-tier plans only (see *Known issues*) | `make formal`, `make formal-long` |
 
 ## Known issues
 
@@ -292,10 +382,10 @@ than 2^31 samples.
   of more than 2^31 samples.
 - The reorder-window proof at window 4 took 514 s of processor time and 10
   to 40 minutes of wall time on a loaded machine.
-- CI should take about half an hour. Its steps now run side by side, and an
-  estimate from timed samples gives about 25 minutes on an idle 8-core
-  machine, but the one whole run on the final tree took 38 minutes on a
-  machine that was also running other jobs.
+- CI should take about half an hour, and a whole run of `.ci/run` on this
+  tree took 38 minutes on an otherwise idle 8-core machine. Line and branch
+  coverage under Verilator, which builds and runs every bench and every
+  top-level row of the three lists, takes the whole run on its own.
 - The assertion `a_load_zero_fv` of the packet window's settings
   (`igz_prx_settings`) checks registers that are not reset, so it fires for a cycle after a power-up reset
   shorter than four cycles. A fill decision needs them only once the hold
@@ -307,29 +397,28 @@ than 2^31 samples.
   from seed 105, stripped of its short and long spectra and of its counter
   reads, read `NORM_SPECTRA` one high after the clear. The counter reads that
   follow the settle reads give the margin in the drawn cases.
-- Hold repair still inserts 12,800 to 13,600 buffers in each layout build. The
-  kit has no flip-flop with an enable, so synthesis turns register enables
-  into clock gates (`sg13g2_lgcp_1`), which took the count down from about
-  34,000. The report of the paths before repair
+- Hold repair still inserts 12,448 (stream) and 13,302 (packet) buffers in
+  the layout build and 14,397 and 14,390 in the layoutt build (`make pnr`,
+  `make pnr TIERS=4`). The kit has no flip-flop with an enable, so synthesis
+  turns register enables into clock gates (`sg13g2_lgcp_1`), which took the
+  count down from about 34,000. The report of the paths before repair
   (`build/pnr/<variant>/4_hold_before_repair.txt`) shows where the rest go.
-  About 6,400 to 6,800 endpoints are register-to-register stages with no
-  logic between, and 3,600 to 4,200 are port inputs and the reset, which need
-  padding because the clock tree's delay differs by about 1 ns between the
-  corners and one minimum input delay cannot match both. The clock trees of
-  the gated layouts of release 1.0 had 8,559 (stream) and 17,410 (packet)
-  buffers, against 12,508 and 7,572 in the last layouts without gates.
-- Fast-corner hold slack of both layouts (+0.094 ns stream, +0.104 ns
-  packet) is under the flow's 0.2 ns margin, though not negative.
+  At the fast corner 6,100 to 7,200 endpoints are register-to-register
+  stages with no logic between, and 3,400 to 4,800 are port inputs and the
+  reset, which need padding because the clock tree's delay differs by about
+  1 ns between the corners and one minimum input delay cannot match both.
+- The hold slack of the layouts is positive but under the flow's 0.2 ns
+  margin at the fast corner (layout +0.115 ns stream and +0.149 ns packet,
+  layoutt +0.095 and +0.139 ns) and, for the stream layout and both layoutt
+  layouts, at the slow corner (+0.198, +0.172 and +0.177 ns).
 
 ### Four-beam build
 
-- The S/N target is missed in the four-beam measurement. Before the
-  requantization dither 6 of 800 pulses fell between 0.786 and 0.799 of the
-  float matched filter; with the first form of the dither (`5 t + 9 c`) the
-  loss budget put 797 of 800 at 0.80 or more (beam 1, width 14, 0.793; beam
-  2, width 13, 0.794; beam 3, width 10, 0.794), all near the start of a
-  stream. The four-beam measurement was not run again on the final form of
-  the dither.
+- The S/N target is missed in the four-beam measurement (`make targets4`,
+  pulse seed 7). On the final model 798 of 800 pulses reach 0.80 of the
+  float matched filter. The two under it are beam 1, trial 233, width 14
+  (0.782) and beam 3, trial 104, width 10 (0.797). Each is the first pulse
+  of its stream.
 - The clusterer keeps one cluster table and release queue in logic and parks
   the three other beams' copies in about 18,400 flops, exchanged in one cycle
   at a sweep boundary. Parking them in SRAM would save much of that area at
@@ -369,4 +458,79 @@ than 2^31 samples.
   hold buffers. Their hold slack is positive but under the flow's 0.2 ns
   margin at the fast corner (+0.092 and +0.106 ns) and, for the stream
   layout, at the slow corner (+0.115 ns).
+
+### Tiered build
+
+- A tier-0 cluster fires on tier 0's searched time, but its record waits in
+  the release queue until tier 3 has swept the batch that holds the record's
+  time. If the
+  input stops just after a tier-0 pulse, the watchdog makes no more fills
+  once no cluster is pending, so the record leaves only when the input
+  resumes (design review TS-6). The record is kept and leaves in order, and
+  `tier_input_stop` expects this.
+- Records of tiers 0 to 2 also wait behind tier 3's searched time in
+  ordinary operation. With many hits in every tier the release queue of 16
+  fills and drops some of them (TS-7), counted in `CL_QUEUE_DROP` and
+  flagged with `OVERFLOW`. The design review puts the loss at up to a
+  quarter of the records in the densest model draws. The tiered cases
+  `tier_queue_burst` and `tier_queue_span` compare such drops with the model
+  at both tops. On seed 1 the release queue drops 27 of 68 and 9 of 31
+  records (`make test TIERS=4 TEST=tier_queue_burst,tier_queue_span`).
+  The tiered random draws of seeds 1 to 8 reach no queue drop. The `clus`
+  unit bench compares drops too, and its random tiered runs on seed 1 drop
+  1 of 118 and 3 of 182 records.
+- Tiers 1 to 3 have no S/N target, and many of their pulses fall under 0.80
+  of the float ideal on the tier's grid. The model's S/N measurement
+  (`make targetst`, seed 7) puts 14, 79 and 173 of 200 pulses of tiers 1,
+  2 and 3 under 0.80, with the lowest at 0.692, 0.621 and 0.533, and lists
+  each of them with its scrunch phase. Tier 0 meets the target. Most of the
+  extra loss comes from normalizing pulses that last up to 128 decimated
+  samples.
+- A cluster waits only on the tier above its highest tier. With a plan off
+  the continuation rule, or a `DMWIN` of about `NDM_1 / 2` or more, a pulse
+  seen by tiers 0 and 2 but not by tier 1 closes on tier 1's sweep, and
+  tier 2 then opens a second cluster, so it gives two triggers and two
+  records where the friend rule gives one (design review TS-8). The model
+  does the same. The clusterer bench row `clus_tier_skip` expects one
+  record and fails as a listed known issue (`make test TIERS=4
+  TEST=clus_tier_skip`).
+- The release order of the clusterer across tiers is checked formally only
+  to 29 cycles after reset in `make formal` and to 35 in `make formal-long`
+  (`clus_tiers`, `clus_tiers_long`, both passing). Within those depths only
+  plans of two tiers release records that the order check compares, so the
+  order across three and four tiers rests on the simulated cases and the
+  `clus` unit bench. The harness also starts where the first batches of
+  tiers 1 to 3 reach back before the plan's start, which the specification
+  rules out, and in a simulation of the harness a record goes backward at
+  cycle 36 with three or four tiers because of that start alone, so the
+  harness cannot be run deeper as it stands (*Verification*, section
+  *Formal proofs*).
+- The draw of planted faults in the tier changes took no line of
+  `igz_scr`, so time-scrunching has no planted fault of its own. Its
+  arithmetic is checked bit for bit by the `scr` unit bench and every tiered
+  case.
+- No test shows the tie-break between cluster members of two tiers with equal
+  S/N and time, because each tier has its own noise statistics and no
+  top-level stimulus was found that makes them equal.
+- The architecture plan of the tiered search has round-robin sweeps among tiers.
+  The delay buffer sweeps batches in the order in which they complete,
+  which the design review chose (TS-1) because it lets the model follow the
+  order of hits without cycle timing. Old-epoch batches still go first.
+- The fullt build meets 10.4 ns by 0.16 ns (stream) in the synthesis
+  estimate, on the clusterer's fire path (`make synth TIERS=4`), against
+  0.51 ns at one tier. The layoutt build has 1.3 ns to spare, but the fullt
+  build has not been placed.
+- The base RAM of `COEF x DM0_k` at fullt is 64 words of 448 bits, which
+  synthesis maps to seven 256 x 64 macros, so three quarters of their rows
+  are unused.
+- The latency check that the tiered bench draws from the records alone
+  knows only the counter of a record's best member, so it takes the batch
+  of the cluster's tier to end as late as it can. Its bound is therefore
+  looser than the target by up to one batch of that tier
+  (`4 x 2^k x DECIM - 1` spectra). The model writes the exact bound of
+  every record to the case (`record_bounds.txt`), and the bench also judges
+  each trigger against it, counted from the cycle in which the last
+  spectrum of the cluster's batch arrived. Every generated single-beam and
+  tiered case has these bounds, so the looser check stands alone only for
+  a bundle without them.
 
