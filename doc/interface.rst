@@ -248,14 +248,17 @@ Watchdog
 
 The watchdog keeps the search moving through an outage. It is off while
 ``FE_PERIOD`` is zero. Each expected spectrum ``N`` has a deadline. A complete
-spectrum (accepted, late, duplicate or stray) whose last beat is in cycle
-``L`` sets the deadline of the next ``N`` to its due time ``L + 1 +
-FE_PERIOD`` plus ``FE_TIMEOUT``. A fill made by the watchdog in cycle ``f``
-sets the deadline of the next ``N`` to ``f + FE_PERIOD``, so the fills of an
-outage keep the grace of the spectrum before them. A complete spectrum that
-ends in the cycle of a fill counts as the more recent. Any arrival restarts
-the interval because the source is then known to be alive, so one spectrum
-that arrives early or out of order costs at most one fill. When spectrum
+spectrum whose last beat is in cycle ``L`` sets the deadline of the next ``N``
+to its due time ``L + 1 + FE_PERIOD`` plus ``FE_TIMEOUT``. An accepted
+spectrum always does so. A late, duplicate or stray spectrum does so only
+while the clusterer holds no cluster that has not yet fired, so the fills of
+an outage keep the nominal pace until a waiting cluster has fired. A fill
+made by the watchdog in cycle ``f`` sets the deadline of the next ``N`` to
+``f + FE_PERIOD``, so the fills of an outage keep the grace of the spectrum
+before them. A complete spectrum that ends in the cycle of a fill counts as
+the more recent. Outside a waiting cluster every arrival restarts the
+interval because the source is then known to be alive, so one spectrum that
+arrives early or out of order costs at most one fill. When spectrum
 ``N`` has not been completed and accepted by its deadline, a fill for ``N``
 is sent at once, ``N`` advances and ``FE_TIMEOUT_FILL`` counts. A spectrum
 ``N`` that has started but not ended by then is treated as missing, and it is
@@ -455,20 +458,38 @@ advances and ``FE_TIMEOUT_FILL`` counts, whether or not later numbers are held.
 Held numbers behind it are then sent at once. Because deadlines advance by one
 period per number, two adjacent losses cost no more than one ``FE_TIMEOUT``.
 
-A packet dropped as late or duplicate with ``s < E`` shows that the source is
-alive but behind the due times, for example after a pause longer than
-``FE_TIMEOUT`` or after a slide set off by an early packet. When the running
-interval of ``E`` is the last of its chain (see below), such a packet restarts
-it exactly as an arrival as ``E`` would, so the deadline of ``E`` becomes
-``FE_PERIOD + FE_TIMEOUT`` after it. While the chain still has intervals for
-numbers sent early behind ``E``, it changes nothing. A duplicate of a held
-number and a stray never move a deadline, because a held number is ahead of
-``E`` and a resynchronization needs ``E`` to fall overdue. After a pause the
-source's numbers that the watchdog filled are therefore dropped as late, no
-further fill is made while they arrive, and the next number in sequence is
-accepted as ``E``. Only numbers filled by their deadline are lost, however
-long the pause, because the late rule reaches back over every fill of the
-run (``E - R``).
+A late packet whose number belongs to the running fill run (``E - R <= s <
+E``) shows that the source is alive but behind the due times, for example
+after a pause longer than ``FE_TIMEOUT`` or after a slide set off by an early
+packet. Such a packet restarts the running interval of ``E``, exactly as an
+arrival as ``E`` would, so the deadline of ``E`` becomes ``FE_PERIOD +
+FE_TIMEOUT`` after it, when all of the following hold:
+
+* the running interval is the last of its chain (see below), or the deadline
+  of ``E`` has passed and its fill waits;
+* ``1 <= E - s <= M``, where ``M`` counts the numbers at the top of the run
+  that have not yet restarted (below);
+* the clusterer holds no cluster that has not yet fired, the condition that
+  also lifts the fill limit of the watchdog.
+
+``M`` follows ``R``: a timeout fill adds one to both, the decision that sends
+a packet as data clears both, and both stop at 8,191. A restart by ``s`` sets
+``M`` to ``E - s - 1``, so each number of the run restarts the interval at
+most once, and only in ascending order. A packet that does not restart
+changes neither ``M`` nor a deadline. A duplicate of a number already sent as
+data, a duplicate of a held number and a stray never move a deadline, because
+none of them is in the run above the last restart.
+
+After a pause the source's numbers that the watchdog filled are therefore
+dropped as late, no further fill is made while they arrive, and the next
+number in sequence is accepted as ``E``. Only numbers filled by their
+deadline are lost, however long the pause, because the late rule reaches back
+over every fill of the run. While a cluster waits to fire, late packets
+restart nothing, so the fills go on at the nominal pace and the cluster
+closes on time. The first late packet of the run after it has fired puts the
+deadlines back in step with the source. Stale copies from a stopped source
+restart the interval at most once each, so fills and a resynchronization still
+come.
 
 ``R`` is cleared by the decision that sends a packet as data, so a fill that
 sends held numbers along leaves it at zero. It stops at 8,191. While the hold
@@ -516,20 +537,16 @@ zero to ``FE_PERIOD`` stops the hold timeout from cycle ``c + 5``, and a nonzero
 ``FE_PERIOD`` written while it is off sets the deadline of ``E`` to ``c + 6
 + FE_PERIOD + FE_TIMEOUT``.
 
-``FE_TIMEOUT`` trades reorder depth against trigger latency. The trigger
-bound of ``W + 8`` decimated periods allows about ``3.2`` decimated periods
-of hold at ``DECIM = 1`` (enough for a packet displaced by two positions) and
-about ``1.4`` at ``DECIM = 8`` (enough for the whole window). Deeper reordering
-at low ``DECIM`` is handled as loss.
+``FE_TIMEOUT`` trades reorder depth against trigger latency. The host keeps
+``FE_TIMEOUT`` at most ``(DECIM + 1) x FE_PERIOD``, with ``DECIM`` of the
+plan, at one beam and at four (see *Latency*). This allows two positions of
+reordering at ``DECIM = 1`` and the whole window at ``DECIM = 8``. Deeper
+reordering at low ``DECIM`` is handled as loss.
 
-A late packet that comes while the last interval of ``E`` runs, or while its
-fill waits, moves the deadline of ``E`` to ``FE_PERIOD + FE_TIMEOUT`` after
-it, which is at most ``FE_PERIOD + FE_TIMEOUT`` plus two cycles later than
-before, unless the fill was waiting at the fill limit. When the late packets
-are the source's own numbers after a pause, this puts the deadlines back in
-step with the source, and the bound holds from their arrival. A late duplicate or a delayed old packet within the late range
-lengthens the hold of ``E`` by up to that much each time it comes, and the
-budget does not cover this.
+A restart moves the deadline of ``E`` to ``FE_PERIOD + FE_TIMEOUT`` after the
+late packet, which is at most ``FE_PERIOD + FE_TIMEOUT`` plus two cycles later
+than before, unless the fill was waiting at the fill limit. Because no restart
+is made while a cluster waits to fire, a restart never delays a trigger.
 
 Candidate output
 ----------------
@@ -1109,9 +1126,14 @@ Latency
 A pulse triggers within ``W + 8`` decimated sample periods after the last
 input spectrum of its sweep has arrived, when the input comes at one spectrum
 per nominal period. The budget is ``W`` for the cluster window, 3 for the
-batch wait, ``0.875`` for the decimation wait at ``DECIM = 8``, ``0.1`` in the
-front end and up to ``2.7`` for the sweep itself. Each spectrum lost or held
-in the pulse's batch adds ``FE_TIMEOUT``.
+batch wait, ``(DECIM - 1) / DECIM`` for the decimation wait, ``0.1`` in the
+front end and up to ``2.7`` for the sweep and its queue. This leaves
+``(1.2 x DECIM + 1)`` input periods for a spectrum held or lost in the
+pulse's batch, which costs ``FE_TIMEOUT`` however many of the batch are held
+or lost. The host therefore keeps ``FE_TIMEOUT`` at most ``(DECIM + 1) x
+FE_PERIOD`` in both variants and at both beam counts. After an outage or a
+pause of the source the fills keep the nominal pace while a cluster waits to
+fire (see *Watchdog* and *Hold timeout*), so the bound holds there too.
 
 Four-beam build
 ---------------
@@ -1225,13 +1247,10 @@ follow the global rules of saturation, clearing and read timing.
 
 Latency. A pulse triggers within ``W + 8`` decimated periods of its beam. The
 sweep of a beam's batch can wait behind the sweeps of the three other beams,
-so up to about 2.7 periods go to the sweep and its queue. This leaves less
-room for a spectrum held or lost in the pulse's batch than with one beam: the
-host keeps ``FE_TIMEOUT`` within 2.17 decimated periods at ``DECIM = 1`` and
-within 1.27 at ``DECIM = 8`` (still two positions of packet reordering at
-``DECIM = 1`` and the whole window at ``DECIM = 8``). A late duplicate or a
-delayed old packet of a beam lengthens the hold of that beam's ``E`` as with
-one beam (see *Packet input*).
+and the 2.7 periods of the budget in *Latency* cover the sweep and that queue,
+so the limit of ``FE_TIMEOUT`` is the one of a single beam. The late packets
+of a beam restart its deadline only while that beam's clusterer holds no
+cluster that has not yet fired.
 
 Rates. Each beam may deliver one spectrum every ``6144 / DECIM`` cycles at
 the full build, as the single beam may. Normalization takes two channels per
