@@ -75,6 +75,8 @@ class StreamFrontEnd:
         self.deadline = None  # cycle of the fill for N, set when its interval starts
         self.watchdog_fills = 0  # since the last accepted spectrum
         self.watchdog_stopped = False
+        self.search = None
+        self.restart_decisions = []  # (cycle, restarted) of arrivals that only the cluster state decides
 
     # WATCHDOG
     def _may_fill(self, search):
@@ -102,6 +104,20 @@ class StreamFrontEnd:
     def _restart(self, end):
         """A complete spectrum ending in cycle end starts a full interval."""
         self.deadline = end + 1 + self.cfg.period + self.cfg.timeout
+
+    def _cluster_waits(self, cycle):
+        """Whether an unfired cluster holds off the restart of an arrival in cycle.
+
+        The DUT's clusterer lags the model's, so the decision is recorded for
+        the case generator to check against the cluster's changes.
+        """
+        waits = self.search is not None and self.search.has_unfired_cluster()
+        if self.cfg.period != 0 and self._restart_matters():
+            self.restart_decisions.append((cycle, not waits))
+        return waits
+
+    def _restart_matters(self):
+        return not self.watchdog_stopped
 
     def watchdog_fill(self, search):
         """Make the fill that falls due at next_deadline(), or stop the watchdog."""
@@ -145,6 +161,7 @@ class StreamFrontEnd:
 
         Fills due before item.end must already have been made.
         """
+        self.search = search
         deadline = self.next_deadline()
         out = self._classify(item)
         if any(not spectrum.fill for spectrum in out):
@@ -152,9 +169,12 @@ class StreamFrontEnd:
 
         # A spectrum that is not accepted is classified against N before a
         # fill of the same cycle, and its load of the timer wins over the
-        # fill's reload.
+        # fill's reload. While a cluster waits to fire it loads nothing, so
+        # the fills keep the nominal pace.
+        complete = self.expected is not None and item.beats == self.nchan // 8
+        restart = complete and not self._cluster_waits(item.end)
         fill = self.watchdog_fill(search) if deadline == item.end else None
-        if self.expected is not None and item.beats == self.nchan // 8:
+        if restart:
             self._restart(item.end)
         return out + ([fill] if fill is not None else [])
 

@@ -309,6 +309,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
         self.deadlines = []  # cycles of the deadlines reached, fill made or not
         self.cluster_decisions = []  # deadlines at which only an unfired cluster allows a fill
+        self.restart_reach = 0  # M, the numbers at the top of the fill run not yet restarted
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -388,13 +389,16 @@ class PacketFrontEnd(StreamFrontEnd):
         behind = (self.expected - seq) & COUNT_MASK
         gap_max = min(GAP_FILL_LIMIT, self.cfg.gap_fill_max)
         # The late span reaches back over every timeout fill since the last
-        # data sent (R), and a late packet restarts the last interval of E.
+        # data sent (R). A late packet restarts the last interval of E once
+        # per number of the run, in ascending order, and never while a
+        # cluster waits to fire.
         late = 1 <= behind <= max(LATE_SPAN, min(self.watchdog_fills, LATE_REACH_MAX))
         if late or seq in self.held:
             self._clear_run()
             self.counters.add("FE_LATE")
-            if late and self._in_last_interval(t):
+            if late and behind <= self.restart_reach and self._in_last_interval(t) and not self._cluster_waits(t):
                 self._start(t, self.cfg.period + self.cfg.timeout, 0)
+                self.restart_reach = behind - 1
             return []
         if ahead <= WINDOW - 1 + gap_max:
             if not self._slot_free(item):
@@ -480,6 +484,7 @@ class PacketFrontEnd(StreamFrontEnd):
             )
         self.counters.add("FE_SPECTRA")
         self.watchdog_fills = 0
+        self.restart_reach = 0
         self.watchdog_stopped = False
         return Spectrum(
             count=number, powers=held.powers, fill=False, resync=resync, cycle=cycle, source=held.source
@@ -510,6 +515,10 @@ class PacketFrontEnd(StreamFrontEnd):
         has passed leaves the last interval running while its fill waits.
         """
         return self.owed == 0 or cycle > self._deadline() - self.cfg.period
+
+    def _restart_matters(self):
+        """A restart at the fill limit still puts off a resynchronization."""
+        return True
 
     def settle(self, cycle):
         """Fix the intervals that start before a write that takes effect in cycle is seen."""
@@ -542,6 +551,7 @@ class PacketFrontEnd(StreamFrontEnd):
             return None
         self.now = cycle
         self.watchdog_fills += 1
+        self.restart_reach = min(self.restart_reach + 1, LATE_REACH_MAX)
         out = [self._send_next(cycle, "FE_TIMEOUT_FILL")]
         along = self._drain(cycle)
         self._start(cycle, self.cfg.period, len(along))

@@ -358,3 +358,47 @@ def test_each_beams_late_packets_follow_its_own_fills():
     assert paused["FE_LATE"] == fills and paused["FE_SPECTRA"] == 30 - fills
     assert paused["FE_STRAY"] == 0 and paused["FE_GAP_FILL"] == 0
     assert running["FE_SPECTRA"] == 36 and running["FE_LATE"] == 0 and running["FE_TIMEOUT_FILL"] == 0
+
+
+def test_each_beams_late_packets_restart_by_its_own_clusterer(monkeypatch):
+    pytest.importorskip("scapy")
+    from igz_model.beams import run_beams
+    from igz_model.model import RegOp, Search
+    from igz_model.packet import Link, build_frame, frame_beats
+
+    # Beam 1's clusterer holds a cluster that never fires, beam 0's none
+    monkeypatch.setattr(Search, "has_unfired_cluster", lambda search: search.beam == 1)
+    link = Link()
+    rng = np.random.default_rng(5)
+    regops = [
+        RegOp(-1, "W", P.REG_FE_DST_IP, link.dst_ip),
+        RegOp(-1, "W", P.REG_FE_DST_PORT, link.dst_port),
+        RegOp(-1, "W", P.REG_FE_GAP, 8),
+        RegOp(-1, "W", P.REG_FE_PERIOD, 800),
+        RegOp(-1, "W", P.REG_FE_TIMEOUT, 200),
+    ]
+
+    # Both beams pause for six periods between their numbers 10 and 11
+    sends = []
+    for beam in (0, 1):
+        for k in range(30):
+            sends.append((1400 + 400 * beam + 800 * k + (4800 if k else 0), beam, 10 + k))
+    beats = []
+    cycle = -1
+    for start, beam, number in sorted(sends):
+        data, tuser = build_frame(np.full(32, number, dtype=np.uint8), number, 32, link, {"beam": beam})
+        frame = frame_beats(data, tuser, start - cycle - 1, 0, rng)
+        cycle = start + len(frame) - 1
+        beats.extend(frame)
+
+    result = run_beams(32, 128, 4, beats, regops, variant="pkt")
+    free, waiting = result.beam_counters[0], result.beam_counters[1]
+
+    # Beam 0 loses the six numbers filled in the pause. Beam 1 restarts on
+    # none of its late numbers, so its fills stay 4,600 cycles ahead of the
+    # source until the fill limit of GAP_FILL_MAX = 8 (no plan is active),
+    # and the number after them is taken as E.
+    assert (free["FE_TIMEOUT_FILL"], free["FE_LATE"], free["FE_SPECTRA"]) == (6, 6, 24)
+    assert (waiting["FE_TIMEOUT_FILL"], waiting["FE_LATE"], waiting["FE_SPECTRA"]) == (8, 8, 22)
+    assert all(not restarted for _, restarted in result.front_end[1].restart_decisions)
+    assert all(restarted for _, restarted in result.front_end[0].restart_decisions)

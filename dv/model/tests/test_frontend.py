@@ -229,3 +229,53 @@ def test_switching_the_watchdog_on_starts_a_full_interval():
     assert fe.next_deadline() == 5000 + 3 + 400 + 100
     write(fe, 5100, period=0)
     assert fe.next_deadline() is None
+
+
+# CLUSTER WAITING TO FIRE
+class ClusterState:
+    """Stands in for the search: only whether a cluster waits to fire."""
+
+    def __init__(self, waiting=False):
+        self.waiting = waiting
+
+    def has_unfired_cluster(self):
+        return self.waiting
+
+    def active_plan(self):
+        return None
+
+
+def test_late_spectra_while_a_cluster_waits_leave_the_fills_one_period_apart():
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    clusterer = ClusterState(waiting=True)
+    fe.receive(spectrum(0, 10, 1003), clusterer)
+    assert fe.watchdog_fill(clusterer).cycle == 1504
+    assert fe.receive(spectrum(1, 11, 1600), clusterer) == []  # late
+    assert fe.next_deadline() == 1904
+    assert fe.watchdog_fill(clusterer).cycle == 1904
+    assert fe.receive(spectrum(2, 5000, 2000), clusterer) == []  # stray
+    assert fe.receive(spectrum(3, 12, 2100), clusterer) == []  # duplicate of a fill
+    assert fe.next_deadline() == 2304
+    assert fe.watchdog_fill(clusterer).cycle == 2304
+
+    # An accepted spectrum sets the deadline all the same
+    assert fe.receive(spectrum(4, 14, 2500), clusterer) != []
+    assert fe.next_deadline() == 2501 + 500
+    assert fe.receive(spectrum(5, 13, 2700), clusterer) == []
+    assert fe.watchdog_fill(clusterer).cycle == 3001
+    assert fe.next_deadline() == 3401
+
+    # Once the cluster has fired, the next late spectrum restarts the interval
+    clusterer.waiting = False
+    assert fe.receive(spectrum(6, 14, 3100), clusterer) == []
+    assert fe.next_deadline() == 3101 + 500
+    assert counters["FE_TIMEOUT_FILL"] == 4 and counters["FE_LATE"] == 4 and counters["FE_STRAY"] == 1
+    assert fe.restart_decisions == [(1600, False), (2000, False), (2100, False), (2700, False), (3100, True)]
+
+
+def test_late_spectrum_in_the_cycle_of_a_fill_while_a_cluster_waits_keeps_the_fill_reload():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(spectrum(0, 10, 1003))
+    out = fe.receive(spectrum(1, 10, 1504), ClusterState(waiting=True))
+    assert [(s.count, s.fill, s.timeout_fill) for s in out] == [(11, True, True)]
+    assert fe.next_deadline() == 1504 + 400

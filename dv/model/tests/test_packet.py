@@ -1,8 +1,11 @@
+from types import SimpleNamespace
+
 import numpy as np
 import pytest
 
 from igz_model import params as P
 from igz_model.packet import (
+    FILL_WAIT,
     InputFrame,
     Link,
     PacketFrontEnd,
@@ -447,28 +450,27 @@ def test_the_late_span_is_eight_once_data_is_sent():
     assert counters["FE_STRAY"] == 1
 
 
-def test_a_late_packet_restarts_the_deadline_of_expected():
+def test_a_late_packet_of_the_fill_run_restarts_the_deadline_of_expected():
     fe, counters = front_end(period=400, timeout=100)
     fe.receive(frame(0, 10, 1000))
-    fe.receive(frame(1, 11, 1400))
-    assert fe.receive(frame(2, 5, 1700)) == []  # E - 7
-    assert fe.next_deadline() == 1700 + 500
-    assert fe.receive(frame(3, 11, 1800)) == []  # E - 1, a repeat
-    assert fe.next_deadline() == 1800 + 500
+    fe.watchdog_fill(None)  # 11 filled at 1500, R = M = 1
+    assert fe.next_deadline() == 1900
+    assert fe.receive(frame(1, 11, 1600)) == []  # E - 1 with M = 1
+    assert fe.next_deadline() == 1600 + 500 and fe.restart_reach == 0
+    assert fe.receive(frame(2, 11, 1700)) == []  # a second copy, above M
+    assert fe.next_deadline() == 1600 + 500
+    assert counters["FE_LATE"] == 2
 
 
-def test_a_late_packet_moves_nothing_before_the_last_interval():
+def test_a_late_packet_outside_the_fill_run_moves_no_deadline():
     fe, counters = front_end(period=400, timeout=150)
     fe.receive(frame(0, 10, 1000))
     fe.receive(frame(1, 12, 1100))
-    fe.receive(frame(2, 11, 1200))  # 13 due through 1750, then one period
-    assert fe.receive(frame(3, 9, 1300)) == []
-    assert fe.next_deadline() == 1200 + 550 + 400
-    assert fe.receive(frame(4, 8, 1750)) == []  # the last interval starts at 1750
-    assert fe.next_deadline() == 2150
-    assert fe.receive(frame(5, 7, 1751)) == []
-    assert fe.next_deadline() == 1751 + 550
-    assert counters["FE_LATE"] == 3
+    fe.receive(frame(2, 11, 1200))  # 13 due through 1750, then one period, R = 0
+    for ordinal, (number, end) in enumerate([(9, 1300), (8, 1750), (7, 1751), (12, 2100)], 3):
+        assert fe.receive(frame(ordinal, number, end)) == []
+        assert fe.next_deadline() == 1200 + 550 + 400
+    assert counters["FE_LATE"] == 4
 
 
 def test_a_duplicate_of_a_held_number_and_a_stray_move_no_deadline():
@@ -481,26 +483,42 @@ def test_a_duplicate_of_a_held_number_and_a_stray_move_no_deadline():
     assert counters["FE_LATE"] == 1 and counters["FE_STRAY"] == 1
 
 
-@pytest.mark.parametrize("early", [8, 10])
-def test_a_slide_from_one_early_packet_loses_only_the_numbers_it_fills(early):
+# A slide sends gap fills, which are not in the fill run, so the source's
+# numbers behind it restart nothing until timeout fills have made the run.
+# Early 8: 12 is slid out, 13 is filled at 1950 and restarts once late.
+# Early 10: 12 .. 14 are slid out, 15 .. 17 are filled at 1950, 2350 and 2750,
+# and 15 .. 17 restart as they come, when E - s has fallen to M.
+@pytest.mark.parametrize(
+    "early,timeout_fills",
+    [(8, {13: 1950}), (10, {15: 1950, 16: 2350, 17: 2750})],
+)
+def test_a_slide_from_one_early_packet_costs_its_slide_and_as_many_timeout_fills(early, timeout_fills):
     fe, counters = front_end(gap_fill_max=8, period=400, timeout=100)
     assert arrive(fe, 0, 10, 1000)[1] == [(10, False, False)]
     assert arrive(fe, 1, 11, 1400)[1] == [(11, False, False)]
     slid = arrive(fe, 2, 12 + early, 1450)[1]
     assert slid == [(12 + k, True, False) for k in range(early - 7)]
+    assert fe.next_deadline() == 1450 + 500
+    lost = set(range(12, 12 + early - 7)) | set(timeout_fills)
     ordinal = 3
+    made = []
     for number in range(12, 40):
         if number == 12 + early:
             continue
-        fills, out = arrive(fe, ordinal, number, 1000 + 400 * (number - 10))
+        fe_fills = []
+        while fe.next_deadline() is not None and fe.next_deadline() < 1000 + 400 * (number - 10):
+            fill = fe.watchdog_fill(None)
+            fe_fills += [(s.count, s.cycle) for s in fill if s.timeout_fill]
+        made += fe_fills
+        out = sent(fe.receive(frame(ordinal, number, 1000 + 400 * (number - 10))))
         ordinal += 1
-        assert fills == []
-        if number < 12 + early - 7:
+        if number in lost:
             assert out == []
         else:
             assert [count for count, _, _ in out if count != 12 + early] == [number]
-    assert counters["FE_TIMEOUT_FILL"] == 0 and counters["FE_GAP_FILL"] == early - 7
-    assert counters["FE_LATE"] == early - 7 and counters["FE_SPECTRA"] == 30 - (early - 7)
+    assert made == sorted(timeout_fills.items())
+    assert counters["FE_TIMEOUT_FILL"] == early - 7 and counters["FE_GAP_FILL"] == early - 7
+    assert counters["FE_LATE"] == 2 * (early - 7) and counters["FE_SPECTRA"] == 30 - 2 * (early - 7)
 
 
 def test_late_packets_after_the_stop_restart_no_fill():
@@ -524,11 +542,21 @@ def test_a_fill_waits_for_a_packet_up_to_two_cycles_after_its_deadline(after):
     assert fe.next_deadline() == 1501 + after + 800
 
 
-def test_a_late_packet_in_the_wait_saves_the_fill():
+def test_a_late_packet_of_the_run_in_the_wait_saves_the_fill():
     fe, counters = front_end(period=400, timeout=100)
     fe.receive(frame(0, 10, 1000))
-    assert fe.receive(frame(1, 9, 1502)) == []
-    assert fe.next_deadline() == 1502 + 500 and counters["FE_TIMEOUT_FILL"] == 0
+    fe.watchdog_fill(None)  # 11 filled at 1500, 12 due through 1900
+    assert fe.receive(frame(1, 11, 1902)) == []
+    assert fe.next_deadline() == 1902 + 500 and counters["FE_TIMEOUT_FILL"] == 1
+
+
+def test_a_late_packet_below_the_run_in_the_wait_lets_the_fill_go():
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    fe.watchdog_fill(None)
+    assert fe.receive(frame(1, 10, 1902)) == []  # E - 2 with M = 1
+    assert fe.next_deadline() == 1903
+    assert sent(fe.watchdog_fill(None)) == [(12, True, False)]
 
 
 def test_the_late_span_in_the_wait_is_that_of_before_the_fill():
@@ -568,3 +596,101 @@ def test_after_the_stop_a_late_packet_puts_off_a_resynchronization():
     assert arrive(fe, 3, 90001, 4200) == ([], [])  # E is due again at 4500
     assert arrive(fe, 4, 90002, 4600) == ([], [(90002, False, True)])
     assert counters["FE_STRAY"] == 2 and counters["FE_RESYNC"] == 1
+
+
+# RESTARTS ONCE PER FILLED NUMBER
+class ClusterState:
+    """Stands in for the search: only whether a cluster waits to fire."""
+
+    norm = SimpleNamespace(plan=None, pending=None)
+
+    def __init__(self, waiting=False):
+        self.waiting = waiting
+
+    def has_unfired_cluster(self):
+        return self.waiting
+
+    def active_plan(self):
+        return None
+
+
+def arrive_with(fe, search, ordinal, seq, end):
+    """As arrive, with the fill wait of the model run and the search whose clusterer decides the restarts."""
+    fills = []
+    while fe.next_deadline() is not None and fe.next_deadline() < end - FILL_WAIT:
+        fills += [(s.count, s.cycle) for s in fe.watchdog_fill(search) or []]
+    return fills, sent(fe.receive(frame(ordinal, seq, end), search))
+
+
+def test_stale_copies_of_a_filled_number_restart_once_and_the_fills_and_resync_still_come():
+    # 11 is filled at 1500. Its first copy at 1600 restarts (M = 1) and
+    # leaves M = 0, so 12 is filled at 2100. Every fill adds one to M while
+    # the copy falls one further behind E, so no later copy restarts and
+    # the fills keep one period apart.
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    arrive(fe, 0, 10, 1000)
+    fills = []
+    for k, end in enumerate(range(1600, 4000, 400), 1):
+        made, out = arrive_with(fe, None, k, 11, end)
+        fills += made
+        assert out == []
+    assert fills == [(11, 1500), (12, 2100), (13, 2500), (14, 2900), (15, 3300)]
+    assert counters["FE_LATE"] == 6 and fe.expected == 16 and fe.next_deadline() == 3700
+
+    # A new numbering resynchronizes once E has fallen overdue at 4100
+    assert arrive_with(fe, None, 7, 90000, 4000) == ([(16, 3700)], [])
+    assert arrive_with(fe, None, 8, 90001, 4400) == ([(17, 4100)], [(90001, False, True)])
+    assert counters["FE_TIMEOUT_FILL"] == 7 and counters["FE_STRAY"] == 1 and counters["FE_RESYNC"] == 1
+
+
+@pytest.mark.parametrize("end,fill_cycle", [(1880, 1900), (1900, 1901), (1901, 1902)])
+def test_a_duplicate_of_a_sent_number_before_the_deadline_of_a_lost_expected_never_delays_its_fill(end, fill_cycle):
+    # 12 is lost and due through 1900. The copy of 11 is late but not in the
+    # fill run (R = 0), so the fill comes at 1900, or in the cycle after the
+    # copy when the copy ends in the fill's wait.
+    fe, counters = front_end(period=400, timeout=100)
+    fe.receive(frame(0, 10, 1000))
+    fe.receive(frame(1, 11, 1400))
+    made, out = arrive_with(fe, None, 2, 11, end)
+    assert out == [] and counters["FE_LATE"] == 1
+    made += [(s.count, s.cycle) for s in fe.watchdog_fill(None) or []] if not made else []
+    assert made == [(12, fill_cycle)]
+    assert fe.next_deadline() == fill_cycle + 400
+
+
+def test_no_late_packet_restarts_while_a_cluster_waits_and_the_first_after_the_fire_does():
+    # 11 .. 15 are filled at 1500 .. 3100 during a pause (R = M = 5). The
+    # source's 11 and 12 come while a cluster waits, so 16 and 17 are filled
+    # on time at 3500 and 3900 (M = 7). After the fire 13 restarts (E - s =
+    # 5), and each number up to 17 restarts in turn, until 18 is accepted.
+    fe, counters = front_end(gap_fill_max=40, period=400, timeout=100)
+    clusterer = ClusterState(waiting=True)
+    arrive_with(fe, clusterer, 0, 10, 1000)
+    fills, out = arrive_with(fe, clusterer, 1, 11, 3400)
+    assert fills == [(n, 1500 + 400 * (n - 11)) for n in range(11, 16)] and out == []
+    assert arrive_with(fe, clusterer, 2, 12, 3800) == ([(16, 3500)], [])
+    assert fe.next_deadline() == 3900 and fe.restart_reach == 6
+    clusterer.waiting = False
+    assert arrive_with(fe, clusterer, 3, 13, 4200) == ([(17, 3900)], [])
+    assert fe.next_deadline() == 4200 + 500 and fe.restart_reach == 4
+    for k, number in enumerate(range(14, 18), 4):
+        assert arrive_with(fe, clusterer, k, number, 4200 + 400 * (number - 13)) == ([], [])
+        assert fe.next_deadline() == 4200 + 400 * (number - 13) + 500
+    assert arrive_with(fe, clusterer, 8, 18, 6200) == ([], [(18, False, False)])
+    assert counters["FE_TIMEOUT_FILL"] == 7 and counters["FE_LATE"] == 7
+    assert fe.restart_decisions == [(3400, False), (3800, False), (4200, True), (4600, True), (5000, True), (5400, True), (5800, True)]
+
+
+def test_restart_reach_follows_the_late_reach_and_saturates():
+    fe, counters = front_end(gap_fill_max=10000, period=400, timeout=100)
+    fe.receive(frame(0, 20000, 1000))
+    fe.watchdog_fills = fe.restart_reach = 8191  # as after 8,191 fills in a row
+    fe.watchdog_fill(None)
+    assert fe.restart_reach == 8191 and fe.expected == 20002
+    fe.receive(frame(1, 20002 - 8191, 1600))
+    assert fe.restart_reach == 8190 and fe.next_deadline() == 1600 + 500
+    fe.receive(frame(2, 20002 - 8191, 1700))  # E - s is now above M
+    assert fe.restart_reach == 8190 and fe.next_deadline() == 1600 + 500
+    assert counters["FE_LATE"] == 2
+    fe.receive(frame(3, 20002, 1800))
+    assert fe.restart_reach == 0 and fe.watchdog_fills == 0
