@@ -125,6 +125,7 @@ module igz_srx_beam
   logic timer_run;
   logic may_fill;
   logic wd_fire;
+  logic drop_restart;  // a late, duplicate or stray spectrum restarts the interval
 
   // The timer rests while the beam has no free slot, so spectra held back by
   // the search never turn into fills.
@@ -132,6 +133,7 @@ module igz_srx_beam
   assign timer_run = i_live && o_slot_free;
   assign wd_fire = i_wd_on && n_valid_r && timer_run && (timer_r == '0) && may_fill &&
       !owed_r[OWED_W-1] && !accept;
+  assign drop_restart = i_complete && !accept && !i_trig_pending;
 
   igz_fill_limit u_fill_limit (
       .i_clk         (i_clk),
@@ -191,10 +193,11 @@ module igz_srx_beam
       timer_nxt = i_reload_fire;
     end
 
-    // Any complete spectrum shows the source is alive, so it restarts the
-    // interval. Without this, one early arrival leaves every later spectrum
-    // behind its deadline and each is replaced by a fill.
-    if (i_complete && !accept) begin
+    // A dropped spectrum shows the source is alive, so it restarts the
+    // interval too. Without this, one early arrival leaves every later
+    // spectrum behind its deadline and each is replaced by a fill. While a
+    // cluster waits to fire it does not, so the fills keep the nominal pace.
+    if (drop_restart) begin
       timer_nxt = i_reload_accept;
     end
   end
@@ -351,6 +354,11 @@ module igz_srx_beam
       i_release |-> slot_full_r[rel_slot_r] && !slot_queued_r[rel_slot_r]);
   a_start_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_pending && !start_d_r);
+  a_no_restart_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_complete && !accept && i_trig_pending && !i_wd_switch_on |=> timer_r <= $past(
+      wd_fire ? i_reload_fire : timer_r
+  ));
   a_fire_not_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wd_fire && accept));
   a_diff_ready :
