@@ -111,6 +111,8 @@ module tb_srx;
   bit              frozen    [BEAMS];  // no credit since reset, so slots only fill
   int              held      [BEAMS];  // spectra accepted while frozen
   out_t            exp_q     [BEAMS][$];
+  longint          ref_fill_at [BEAMS][$];  // cycles of the reference's timeout fills
+  longint          dut_fill_at [BEAMS][$];  // cycles of FE_TIMEOUT_FILL events
   int              exp_ev    [BEAMS][EV_COUNT];
   int              got_ev    [BEAMS][EV_COUNT];
 
@@ -122,6 +124,8 @@ module tb_srx;
       wd_run[b] = 0;
       held[b] = 0;
       exp_q[b].delete();
+      ref_fill_at[b].delete();
+      dut_fill_at[b].delete();
       for (int e = 0; e < EV_COUNT; e++) begin
         exp_ev[b][e] = 0;
         got_ev[b][e] = 0;
@@ -156,12 +160,15 @@ module tb_srx;
     if (frozen[b]) held[b]++;
   endfunction
 
-  // A whole spectrum whose last beat was taken in cycle last
+  // A whole spectrum whose last beat was taken in cycle last. An accepted
+  // one always restarts the interval, a dropped one only while no cluster of
+  // its beam waits to fire.
   function automatic void ref_complete(int b, longint unsigned s, logic [NCHAN*8-1:0] power,
                                        longint last);
     longint unsigned diff;
+    int accepted;
+    accepted = exp_ev[b][EV_SPECTRA];
     diff = (s - next_n[b]) & COUNT_MASK;
-    deadline[b] = last + 1 + period + timeout;
     if (!n_valid[b] || diff == 0) begin
       accept(b, s, 0, power);
     end else if (diff >= COUNT_MASK - 7) begin
@@ -188,6 +195,9 @@ module tb_srx;
       run_next[b] = (s + 1) & COUNT_MASK;
       exp_ev[b][EV_STRAY]++;
     end
+    if (exp_ev[b][EV_SPECTRA] != accepted || !trig_pending[b]) begin
+      deadline[b] = last + 1 + period + timeout;
+    end
   endfunction
 
   // Watchdog of every beam, one step per cycle. It rests while both slots of
@@ -201,6 +211,7 @@ module tb_srx;
             (wd_run[b] < gap_max || trig_pending[b])) begin
           push_fill(b);
           exp_ev[b][EV_TIMEOUT_FILL]++;
+          ref_fill_at[b].push_back(cycle);
           wd_run[b]++;
           deadline[b] = cycle + period;
         end
@@ -299,6 +310,7 @@ module tb_srx;
         got_ev[b][EV_LATE] += ev[b].late;
         got_ev[b][EV_GAP_FILL] += ev[b].gap_fill;
         got_ev[b][EV_TIMEOUT_FILL] += ev[b].timeout_fill;
+        if (ev[b].timeout_fill) dut_fill_at[b].push_back(cycle - 1);  // event register
         got_ev[b][EV_RESYNC] += ev[b].resync;
         got_ev[b][EV_STRAY] += ev[b].stray;
         got_ev[b][EV_SLOT_DROP] += ev[b].slot_drop;
@@ -686,6 +698,82 @@ module tb_srx;
     ready_percent = 90;
   endtask
 
+  // Every beam stops for ten periods, and its source sends a duplicate, late
+  // and stray spectra during the outage. Beams 0 and 2 have a cluster waiting
+  // to fire through the outage, so those spectra restart nothing and the fills
+  // keep FE_PERIOD spacing. Beams 1 and 3 have none, so each of them restarts
+  // the interval. Beams 0 and 1 also get one accepted spectrum in the outage,
+  // which restarts the interval in both cases.
+  task automatic phase_pending_restart();
+    localparam int PER = 300;
+    localparam int TMO = 150;
+    longint t0;
+    longint unsigned last_accepted[BEAMS];
+    start_phase("pending restart", 8, 4, PER, TMO, '0);
+    ready_percent = 100;
+    t0 = cycle + 20;
+    for (int k = 0; k < 16; k++) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        longint due;
+        longint unsigned s;
+        bit sent;
+        due = t0 + k * PER + b * 70 + $urandom_range(30);
+        while (cycle < due) @(negedge clk);
+        if (b % 2 == 0) trig_pending[b] = (k >= 3 && k < 13);
+        sent = 1;
+        case (k)
+          0, 1, 2: s = src[b];
+          4: s = last_accepted[b];  // duplicate
+          5, 8: s = (next_n[b] - 2) & COUNT_MASK;  // late
+          7, 10: s = (src[b] + 1000 + 100 * k) & COUNT_MASK;  // stray
+          9: begin
+            s = next_n[b];  // accepted
+            sent = (b < 2);
+          end
+          3, 6, 11, 12: sent = 0;
+          default: s = next_n[b];
+        endcase
+        if (sent) send(b, s);
+        if (k < 3) last_accepted[b] = s;
+        src[b]++;
+      end
+    end
+    trig_pending = '0;
+    end_phase(PER + TMO + 8 * PER);
+
+    for (int b = 0; b < BEAMS; b++) begin
+      int stretched;
+      if (exp_ev[b][EV_LATE] != 3 || exp_ev[b][EV_STRAY] != 2)
+        fail($sformatf("beam %0d: want 3 late and 2 stray spectra, reference has %0d and %0d", b,
+                       exp_ev[b][EV_LATE], exp_ev[b][EV_STRAY]));
+      if (dut_fill_at[b].size() != ref_fill_at[b].size()) begin
+        fail($sformatf("beam %0d: %0d timeout fills, want %0d", b, dut_fill_at[b].size(),
+                       ref_fill_at[b].size()));
+      end else begin
+        for (int i = 0; i < ref_fill_at[b].size(); i++) begin
+          if (dut_fill_at[b][i] != ref_fill_at[b][i])
+            fail($sformatf("beam %0d: timeout fill %0d in cycle %0d, want %0d", b, i,
+                           dut_fill_at[b][i], ref_fill_at[b][i]));
+        end
+      end
+
+      // Spacing of the outage fills, from the reference
+      stretched = 0;
+      for (int i = 1; i < ref_fill_at[b].size(); i++) begin
+        longint spacing;
+        spacing = ref_fill_at[b][i] - ref_fill_at[b][i-1];
+        if (ref_fill_at[b][i] < t0 + 13 * PER && spacing != PER) stretched++;
+      end
+      $display("  beam %0d: %0d outage fill intervals longer than FE_PERIOD", b, stretched);
+      if (b == 0 && stretched != 1)
+        fail("beam 0: only the accepted spectrum should move the outage fills");
+      if (b == 2 && stretched != 0) fail("beam 2: the outage fills should keep FE_PERIOD");
+      if (b % 2 == 1 && stretched < 2)
+        fail($sformatf("beam %0d: dropped spectra should restart", b));
+    end
+    ready_percent = 90;
+  endtask
+
   // Two spectra of every beam wait for credit, then all credit comes at
   // once: the eight spectra leave with no idle cycle between them
   task automatic phase_throughput();
@@ -782,6 +870,7 @@ module tb_srx;
     phase_resync();
     phase_drops();
     phase_watchdog();
+    phase_pending_restart();
     phase_frozen_watchdog();
     phase_reset();
     phase_jump();
