@@ -410,4 +410,13 @@ static inline uint32_t igz_largest_delay(uint32_t coef_max, uint32_t dm0, uint32
     return (uint32_t)(((uint64_t)coef_max * last + (1u << 15)) >> IGZ_COEF_FRAC_BITS);
 }
 
+/* Largest FE_TIMEOUT that keeps the trigger latency bound, (DECIM + 1) x
+   FE_PERIOD with DECIM of the plan, at one beam and at four. The block does
+   not check it. The result is clipped to the field. */
+static inline uint32_t igz_fe_timeout_max(uint32_t decim, uint32_t fe_period)
+{
+    uint64_t limit = ((uint64_t)decim + 1u) * (fe_period & IGZ_FE_PERIOD_MASK);
+    return (limit > IGZ_FE_TIMEOUT_MASK) ? IGZ_FE_TIMEOUT_MASK : (uint32_t)limit;
+}
+
 #endif /* IGZ_REGS_H */
