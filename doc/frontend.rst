@@ -74,14 +74,15 @@ Watchdog timing
 ~~~~~~~~~~~~~~~
 
 The watchdog timer is loaded with ``FE_PERIOD + FE_TIMEOUT`` in the cycle
-that classifies any complete spectrum, accepted or dropped as late,
-duplicate or stray (the cycle of its last beat, ``L``), and counts down by
-one per cycle. When a fill is made in that same cycle, the arrival's load
-wins. It reaches zero in cycle ``L + 1 + FE_PERIOD +
-FE_TIMEOUT``, which is the due time plus ``FE_TIMEOUT``. In every cycle in
-which the timer is zero, the watchdog is on and allowed to continue, and no
-spectrum is accepted in that same cycle, a fill for ``N`` is made. The timer is
-then loaded with ``FE_PERIOD - 1``, so the next fill follows ``FE_PERIOD``
+that classifies a complete spectrum (the cycle of its last beat, ``L``), and
+counts down by one per cycle. An accepted spectrum always loads it. A
+spectrum dropped as late, duplicate or stray loads it only when
+``i_trig_pending`` of its beam is low in cycle ``L``. When a fill is made in
+the cycle of a load, the load wins. The timer reaches zero in cycle
+``L + 1 + FE_PERIOD + FE_TIMEOUT``, which is the due time plus
+``FE_TIMEOUT``. In every cycle in which the timer is zero, the watchdog is on
+and allowed to continue, and no spectrum is accepted in that same cycle, a
+fill for ``N`` is made. The timer is then loaded with ``FE_PERIOD - 1``, so the next fill follows ``FE_PERIOD``
 cycles later. A spectrum whose last beat comes in the cycle that the timer
 reaches zero is still accepted.
 
@@ -95,6 +96,16 @@ The timer does not count, and no fill is made, in cycles in which
 spectra waiting at the input into fills. When the watchdog has to wait (its fill limit is reached), the timer
 stays at zero, and a fill is made as soon as the limit allows again, for
 example when ``i_trig_pending`` rises.
+
+While a cluster waits to fire, a dropped spectrum leaves the timer alone, so
+the fills of an outage keep ``FE_PERIOD`` spacing and the data that the
+cluster waits for are not held back by the source's late copies. A dropped
+spectrum that ends in the cycle of a fill then leaves the fill's reload of
+``FE_PERIOD - 1`` in place. ``i_trig_pending`` comes from a register in the
+clusterer and is read in the same cycle as by the fill limit, so the restart
+costs one gate on the timer's load select. The assertion
+``a_no_restart_while_pending`` checks that such a spectrum never raises the
+timer.
 
 A spectrum that is being received when a watchdog fill for its own counter
 is made carries on into its slot. When it ends it is classified against the
@@ -711,9 +722,10 @@ Four beams
 
 With ``BEAMS = 4`` each front end keeps one copy of its sequence state per
 beam (expected counter, resynchronization run, watchdog or hold deadline,
-owed fills and fill limit, this last one on the beam's own bit of the
-clusterer's pending flag), and applies every rule above to each beam's
-counters on its own. The beams share the output to norm.
+owed fills and fill limit), and applies every rule above to each beam's
+counters on its own. The fill limit and the stream watchdog's restart by a
+dropped spectrum read the beam's own bit of the clusterer's pending flag. The
+beams share the output to norm.
 
 Stream front end. The beam is read from ``tuser[49:48]`` on the first beat.
 Each beam has two spectrum slots in one two-port RAM of 64-bit words,
