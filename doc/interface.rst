@@ -458,11 +458,11 @@ advances and ``FE_TIMEOUT_FILL`` counts, whether or not later numbers are held.
 Held numbers behind it are then sent at once. Because deadlines advance by one
 period per number, two adjacent losses cost no more than one ``FE_TIMEOUT``.
 
-A late packet whose number belongs to the running fill run (``E - R <= s <
-E``) shows that the source is alive but behind the due times, for example
-after a pause longer than ``FE_TIMEOUT`` or after a slide set off by an early
-packet. Such a packet restarts the running interval of ``E``, exactly as an
-arrival as ``E`` would, so the deadline of ``E`` becomes ``FE_PERIOD +
+A late packet whose number was sent as a fill shows that the source is alive
+but behind the due times, for example after a pause longer than
+``FE_TIMEOUT`` or after a slide set off by an early packet. Such a packet
+(dropped as late, ``s < E``) restarts the running interval of ``E``, exactly
+as an arrival as ``E`` would, so the deadline of ``E`` becomes ``FE_PERIOD +
 FE_TIMEOUT`` after it, when all of the following hold:
 
 * the running interval is the last of its chain (see below), or the deadline
@@ -472,13 +472,18 @@ FE_TIMEOUT`` after it, when all of the following hold:
 * the clusterer holds no cluster that has not yet fired, the condition that
   also lifts the fill limit of the watchdog.
 
-``M`` follows ``R``: a timeout fill adds one to both, the decision that sends
-a packet as data clears both, and both stop at 8,191. A restart by ``s`` sets
-``M`` to ``E - s - 1``, so each number of the run restarts the interval at
-most once, and only in ascending order. A packet that does not restart
-changes neither ``M`` nor a deadline. A duplicate of a number already sent as
-data, a duplicate of a held number and a stray never move a deadline, because
-none of them is in the run above the last restart.
+``M`` is the count of numbers just below ``E`` that were sent as fills after
+the last number sent as data and after the last number that restarted the
+interval. It is formed at each decision from the numbers that the decision
+sends, in their order: a number sent as a fill adds one (a timeout fill, or a
+fill of a slide or a resynchronization), a number sent as data clears it, and
+it stops at 8,191. A restart by ``s`` sets ``M`` to ``E - s - 1``, so each
+filled number restarts the interval at most once, and only in ascending
+order. A packet that does not restart changes neither ``M`` nor a deadline. A
+duplicate of a number already sent as data, a duplicate of a held number and
+a stray never move a deadline, because none of them is a filled number above
+the last restart. Apart from restarts, ``M`` differs from ``R`` only after a
+slide that sends fills, which ``R`` does not count.
 
 After a pause the source's numbers that the watchdog filled are therefore
 dropped as late, no further fill is made while they arrive, and the next
