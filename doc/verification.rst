@@ -530,12 +530,21 @@ sweep runs upward. Where the specification leaves the result to cycle
 timing, the model takes these readings, and a case keeps away from the rest:
 
 * No input slot is ever full. The generator estimates slot use per beam,
-  with every complete batch waiting three other sweeps before its own and
-  norm taking one spectrum at a time, and fails a case in which a checked
-  beam could find its two stream slots full, or more than 12 of its 16
-  packet slots in use. A beam that is meant to overflow is listed in
-  ``unchecked_beams``. A payload dropped because its beam's slots are full
-  counts under ``PKT_FULL`` and ``FE_SLOT_DROP``.
+  with norm taking one spectrum at a time, and fails a case in which a
+  checked beam could find its two stream slots full, or more than 12 of its
+  16 packet slots in use. For the stream slots every complete batch waits
+  three other sweeps before its own. For the packet slots, which the model
+  follows as it runs, a payload holds its slot until norm has taken it, norm
+  holds back a beam whose four staging slots wait for their sweeps, and the
+  sweeps of all beams take the engine in the order their batches complete.
+  A beam that is meant to overflow is listed in ``unchecked_beams``. A
+  payload dropped because its beam's slots are full counts under
+  ``PKT_FULL`` and ``FE_SLOT_DROP``.
+* The first batch boundary of any beam takes a plan switch, so an unchecked
+  beam decides it for the others as often as a checked one. The generator
+  fails a packet case with a plan switch in which an unchecked beam comes
+  near a slot drop, because the drop would move the switch by an amount that
+  the model only estimates.
 * With the sink stalled, each beam's FIFO holds 32 records and the shared
   output stage holds the first record that leaves in the stall.
 * A read of ``DEAD`` or ``SKFLAG`` with model data gives the beam of the

@@ -5,10 +5,11 @@ from .clus import PlanState
 from .frontend import StreamFrontEnd, split_beats
 from .model import Result, Search
 from .norm import PlanGate
-from .packet import FILL_WAIT, PacketFrontEnd, check_frame, split_frames
-from .params import BCNT, CAND_FIFO_DEPTH, CNT4, CNT_UNPREDICTED, Counters, Registers
+from .packet import FILL_WAIT, PacketFrontEnd, SlotUse, check_frame, split_frames
+from .params import BCNT, CAND_FIFO_DEPTH, CNT4, CNT_UNPREDICTED, STAGE_SLOTS, Counters, Registers
 
 PAYLOAD_BEAM_BYTE = 47  # payload byte 5
+NORM_GAP = 4  # cycles between two spectra at norm's input
 
 
 class CounterSet:
@@ -97,6 +98,62 @@ class BeamSinkPort:
         self.sink.offer(self.beam, record, cycle, counters, clus)
 
 
+class SearchTime:
+    """Norm intake and engine time that the beams' payload slots share."""
+
+    def __init__(self):
+        self.intake = []  # (start, end) of the spectra norm takes
+        self.engine_free = 0
+
+
+class BeamSlotUse(SlotUse):
+    """Slot use of one beam of the packet input, with norm and the sweeps in between.
+
+    A sent payload holds its slot until norm has taken it, NCHAN / 2 cycles
+    a spectrum and one spectrum at a time. Norm takes the first spectrum of
+    a batch only while fewer than STAGE_SLOTS of the beam's batches wait for
+    the end of their sweeps, and the sweeps of all beams take the engine in
+    the order their batches complete. Fills pass through norm as data do.
+    """
+
+    def __init__(self, nchan, front_end, shared):
+        super().__init__(nchan)
+        self.front_end = front_end
+        self.shared = shared
+        self.free = 0  # cycle from which norm may take this beam's next spectrum
+        self.filled = 0  # spectra of the beam's open batch
+        self.sweep_ends = []
+
+    def sent(self, cycle, data, service):
+        search = self.front_end.search
+        plan = None if search is None else search.norm.plan or search.norm.pending
+        ready = max(cycle + 1, self.free)
+        if plan is not None and self.filled == 0:
+            waiting = sorted(end for end in self.sweep_ends if end > ready)
+            if len(waiting) >= STAGE_SLOTS:
+                ready = waiting[len(waiting) - STAGE_SLOTS]
+        length = self.nchan // 2 + NORM_GAP
+        shared = self.shared
+        shared.intake = [span for span in shared.intake if span[1] > cycle]
+        start = ready
+        for begin, end in sorted(shared.intake):
+            if start + length <= begin:
+                break
+            start = max(start, end)
+        shared.intake.append((start, start + length))
+        self.free = start + length
+        if data:
+            self.releases.append(self.free)
+        if plan is None:
+            return
+        self.filled += 1
+        if self.filled >= 4 * plan.decim:
+            self.filled = 0
+            sweep_start = max(shared.engine_free, self.free + self.nchan)
+            shared.engine_free = sweep_start + search.sweep_cycles
+            self.sweep_ends = [end for end in self.sweep_ends if end > cycle] + [shared.engine_free]
+
+
 @dataclass
 class BeamResult(Result):
     beams: int = 4
@@ -151,10 +208,11 @@ def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0,
         searches.append(search)
     if variant == "pkt":
         fes = []
+        search_time = SearchTime()
         for beam in range(beams):
             fe = PacketFrontEnd(nchan, regs.fe, counters.beam[beam])
             fe.full_counters = ("PKT_FULL", "FE_SLOT_DROP")
-            fe.service_share = beams
+            fe.slots = BeamSlotUse(nchan, fe, search_time)
             fes.append(fe)
         inputs = split_frames(beats)
     else:

@@ -276,12 +276,17 @@ class BeamCaseBuilder(CaseBuilder):
         return out
 
     def check_packet_slots(self):
+        switch = len(self.plans) > 1
         for beam, fe in enumerate(self.result.front_end):
             ranged = P.beam_counter_index(beam, "FE_SLOT_DROP") in self.counter_ranges
             ranged |= P.CNT4["PKT_FULL"] in self.counter_ranges
-            if beam in self.unchecked or ranged:
+            if fe.slots.peak <= SLOT_MARGIN:
                 continue
-            if fe.slots.peak > SLOT_MARGIN:
+            # The first batch boundary of any beam takes a plan switch, so
+            # slot drops of an unchecked beam would move it for every beam.
+            if beam in self.unchecked and switch:
+                self.warnings.append(f"beam {beam}: slot use near a drop decides where the plan switch falls")
+            elif beam not in self.unchecked and not ranged:
                 self.warnings.append(f"beam {beam}: {fe.slots.peak} of {SLOTS} slots in use at the peak, too near a drop")
 
     def check_deadlines(self):
