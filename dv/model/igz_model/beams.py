@@ -121,7 +121,9 @@ def stream_beam_of(beats, nchan):
     return spectra
 
 
-def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream"):
+def run_beams(
+    nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream", flips=None
+):
     """Run a whole four-beam case, as run() does for one beam.
 
     Every front-end output is taken to reach norm in the order of the cycles
@@ -160,6 +162,8 @@ def run_beams(nchan, ndm_max, beams, beats, regops, drain=0, stall=None, seed=0,
     else:
         fes = [StreamFrontEnd(nchan, regs.fe, counters.beam[beam]) for beam in range(beams)]
         inputs = stream_beam_of(beats, nchan)
+    for beam, cycles in (flips or {}).items():
+        fes[beam].flips = set(cycles)
     result = BeamResult(inputs=inputs, beams=beams, searches=searches, front_ends=fes)
 
     ops_by_ord = {}

@@ -76,7 +76,8 @@ class StreamFrontEnd:
         self.watchdog_fills = 0  # since the last accepted spectrum
         self.watchdog_stopped = False
         self.search = None
-        self.restart_decisions = []  # (cycle, restarted) of arrivals that only the cluster state decides
+        self.restart_decisions = []  # (cycle, restarted, earlier deadline) of arrivals the clusterer decides
+        self.flips = set()  # cycles of those decisions to take the other way, as the DUT might
 
     # WATCHDOG
     def _may_fill(self, search):
@@ -106,18 +107,17 @@ class StreamFrontEnd:
         self.deadline = end + 1 + self.cfg.period + self.cfg.timeout
 
     def _cluster_waits(self, cycle):
-        """Whether an unfired cluster holds off the restart of an arrival in cycle.
-
-        The DUT's clusterer lags the model's, so the decision is recorded for
-        the case generator to check against the cluster's changes.
-        """
         waits = self.search is not None and self.search.has_unfired_cluster()
-        if self.cfg.period != 0 and self._restart_matters():
-            self.restart_decisions.append((cycle, not waits))
-        return waits
+        return waits != (cycle in self.flips)
 
-    def _restart_matters(self):
-        return not self.watchdog_stopped
+    def _decided(self, cycle, restarted, kept, restart):
+        """Record a restart that the clusterer alone decided, with the earlier of the two deadlines.
+
+        The DUT's clusterer lags the model's, so the case generator checks the
+        decision against the cluster's changes.
+        """
+        if self.cfg.period != 0:
+            self.restart_decisions.append((cycle, restarted, min(kept, restart)))
 
     def watchdog_fill(self, search):
         """Make the fill that falls due at next_deadline(), or stop the watchdog."""
@@ -172,9 +172,11 @@ class StreamFrontEnd:
         # fill's reload. While a cluster waits to fire it loads nothing, so
         # the fills keep the nominal pace.
         complete = self.expected is not None and item.beats == self.nchan // 8
-        restart = complete and not self._cluster_waits(item.end)
+        waits = complete and self._cluster_waits(item.end)
         fill = self.watchdog_fill(search) if deadline == item.end else None
-        if restart:
+        if complete and not self.watchdog_stopped:
+            self._decided(item.end, not waits, self.deadline, item.end + 1 + self.cfg.period + self.cfg.timeout)
+        if complete and not waits:
             self._restart(item.end)
         return out + ([fill] if fill is not None else [])
 

@@ -1,3 +1,4 @@
+import bisect
 import copy
 import json
 import math
@@ -43,6 +44,7 @@ TIER_KEYS = ("tier_ndm", "tier_dm0", "tier_region")
 
 SWEEP_MARGIN = 4000  # cycles the bench waits beyond the last model activity
 SLOT_MARGIN = 12  # highest slot use a packet case may reach unless it expects PKT_FULL
+CLUSTER_MARGIN = 64  # cycles past the model's sweep end in which the DUT's clusterer may still change
 
 
 def mix_seed(case_seed, run_seed):
@@ -553,35 +555,40 @@ class CaseBuilder:
         if stall_case:
             stall = (self.slot_starts[stall_case["from_slot"]], stall_case["cycles"])
         self.stall = stall
-        probe = run(
-            self.nchan,
-            self.ndm_max,
-            beats,
-            regops,
-            drain=10**7,
-            stall=stall,
-            seed=self.case.get("seed", 1),
-            variant=self.variant,
-            tiers=self.tiers,
-        )
+        self.model_input = beats, regops
+        probe = self.run_model(10**7, stall)
         last_fill = max([s.cycle for s in probe.spectra_out if s.source < 0] + [self.ends[-1]])
         self.drain = self.case.get("drain", 0) or (last_fill - self.ends[-1] + SWEEP_MARGIN)
-        self.result = run(
-            self.nchan,
-            self.ndm_max,
-            beats,
-            regops,
-            drain=self.drain,
-            stall=stall,
-            seed=self.case.get("seed", 1),
-            variant=self.variant,
-            tiers=self.tiers,
-        )
+        self.result = self.run_model(self.drain, stall)
         if self.variant == "pkt":
             self.check_slots()
             self.check_deadlines()
+        sends = sorted(spectrum.cycle for spectrum in self.result.spectra_out if not spectrum.fill)
+        self.check_restarts({0: self.uncertain_restarts(self.result.front_end, self.result.cluster_changes, sends)})
         self.check_counters()
         return self.result
+
+    def run_model(self, drain, stall, flips=None):
+        beats, regops = self.model_input
+        return run(
+            self.nchan,
+            self.ndm_max,
+            beats,
+            regops,
+            drain=drain,
+            stall=stall,
+            seed=self.case.get("seed", 1),
+            variant=self.variant,
+            tiers=self.tiers,
+            flips=(flips or {}).get(0, ()),
+        )
+
+    def model_outcome(self, result):
+        """What the bench compares of a model run: the counters and every beam's spectra into the search."""
+        outputs = getattr(result, "outputs", None) or [(0, spectrum) for spectrum in result.spectra_out]
+        spectra = [(beam, s.count, s.fill, s.resync, s.source) for beam, s in outputs]
+        spectra.sort(key=lambda row: row[0])  # each beam's own order kept
+        return sorted(result.counters.items()), spectra, len(result.records)
 
     def check_counters(self):
         """A warning where the model's end count differs from a value the case gives."""
@@ -634,6 +641,39 @@ class CaseBuilder:
         early = [cycle for cycle in front_end.cluster_decisions if cycle < self.ends[-1]]
         if early:
             self.warnings.append(f"the watchdog reaches its fill limit at cycle {early[0]}, before the last frame")
+
+    def uncertain_restarts(self, front_end, changes, sends):
+        """Cycles of the late arrivals whose restart the DUT's clusterer may decide otherwise.
+
+        The model's clusterer changes when a batch's last spectrum is sent and
+        the DUT's up to the end of its sweep, so in between the two may differ
+        on whether an unfired cluster holds off a restart. The difference is
+        lost when the front end sends data (sends, in cycles) before the
+        earlier of the two deadlines.
+        """
+        out = []
+        for cycle, _, earliest in front_end.restart_decisions:
+            near = any(first <= cycle <= last + CLUSTER_MARGIN for first, last in changes)
+            after = bisect.bisect_right(sends, cycle)
+            if near and not (after < len(sends) and sends[after] < earliest):
+                out.append(cycle)
+        return out
+
+    def check_restarts(self, uncertain):
+        """A warning where taking one uncertain restart decision the other way changes the outcome."""
+        outcome = None
+        for beam, cycles in uncertain.items():
+            for cycle in cycles:
+                if outcome is None:
+                    outcome = self.model_outcome(self.result)
+                flipped = self.run_model(self.drain, self.stall, flips={beam: [cycle]})
+                if self.model_outcome(flipped) != outcome:
+                    where = "" if len(uncertain) == 1 else f"beam {beam}: "
+                    self.warnings.append(
+                        f"{where}the restart decided by a late arrival at cycle {cycle} depends on when "
+                        "the clusterer changes, and the other decision changes the outcome"
+                    )
+                    return
 
     def trigger_deadline(self, fire, done, plan):
         """Cycle by which the trigger of a fire is due: W + 8 periods of its tier after its batch ends."""

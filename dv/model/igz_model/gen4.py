@@ -211,7 +211,7 @@ class BeamCaseBuilder(CaseBuilder):
         return super().register_before(index, addr)
 
     # RUN
-    def run_model(self, drain, stall):
+    def run_model(self, drain, stall, flips=None):
         return run_beams(
             self.nchan,
             self.ndm_max,
@@ -222,6 +222,7 @@ class BeamCaseBuilder(CaseBuilder):
             stall=stall,
             seed=self.case.get("seed", 1),
             variant=self.variant,
+            flips=flips,
         )
 
     def run(self):
@@ -245,6 +246,13 @@ class BeamCaseBuilder(CaseBuilder):
             self.check_deadlines()
         else:
             self.check_stream_slots()
+        uncertain = {}
+        for beam, front_end in enumerate(self.result.front_end):
+            if beam not in self.unchecked:
+                sends = [spectrum.cycle for own, spectrum in self.result.outputs if own == beam and not spectrum.fill]
+                changes = self.result.searches[beam].cluster_changes
+                uncertain[beam] = self.uncertain_restarts(front_end, changes, sorted(sends))
+        self.check_restarts(uncertain)
         return self.result
 
     # TIMING-DEPENDENT RESULTS

@@ -63,6 +63,7 @@ class Search:
         self.sweep_cycles = 0
         self.batch_done = {}  # batch time to the front-end spectrum that completed it
         self.tier_batch_done = {}  # (tier, batch time) to the same, for every tier
+        self.cluster_changes = []  # (first, last) cycles in which the DUT may see an unfired cluster come or go
 
     def tier_sweep_cycles(self, plan, tier):
         """Cycles of one sweep: the whole row count with one tier, the tier's own trials with several."""
@@ -103,6 +104,7 @@ class Search:
         clus = self.clus
         switches = clus.plan_switches
         fires = len(clus.fires)
+        waiting = clus.has_unfired()
         clus.batch_start(sweep.batch, plan)
         for hit in hits:
             clus.hit(hit)
@@ -123,6 +125,11 @@ class Search:
             self.sink.offer(record, self.state.sweep_end, self.counters, clus)
         for fire in clus.fires[fires:]:
             self.triggers.append((fire, done, plan))
+
+        # The model's clusterer changes when the batch's last spectrum is
+        # sent, and the DUT's by the end of the sweep
+        if clus.has_unfired() != waiting or len(clus.fires) != fires:
+            self.cluster_changes.append((done.cycle, self.state.sweep_end))
 
 
 class Sink:
@@ -156,7 +163,9 @@ class Sink:
         self.records.append(record)
 
 
-def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream", tiers=1):
+def run(
+    nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=False, variant="stream", tiers=1, flips=()
+):
     """Run a whole case; regops are RegOp and beats are (idle, tlast, tuser, tdata)
     spectrum beats, or (idle, tlast, tuser, tkeep, tdata) frame beats for the packet variant.
     """
@@ -171,6 +180,7 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
     else:
         fe = StreamFrontEnd(nchan, regs.fe, counters)
         inputs = split_beats(beats, nchan)
+    fe.flips = set(flips)
     result = Result(inputs=inputs)
 
     ops_by_ord = {}
@@ -229,6 +239,7 @@ def run(nchan, ndm_max, beats, regops, drain=0, stall=None, seed=0, keep_hits=Fa
     result.batch_done = search.batch_done
     result.tier_batch_done = search.tier_batch_done
     result.front_end = fe
+    result.cluster_changes = search.cluster_changes
     result.dead = search.norm.dead.copy()
     result.sk_flag = search.rfi.sk_flag.copy()
     return result

@@ -396,9 +396,12 @@ class PacketFrontEnd(StreamFrontEnd):
         if late or seq in self.held:
             self._clear_run()
             self.counters.add("FE_LATE")
-            if late and behind <= self.restart_reach and self._in_last_interval(t) and not self._cluster_waits(t):
-                self._start(t, self.cfg.period + self.cfg.timeout, 0)
-                self.restart_reach = behind - 1
+            if late and behind <= self.restart_reach and self._in_last_interval(t):
+                waits = self._cluster_waits(t)
+                self._decided(t, not waits, self._deadline(), t + self.cfg.period + self.cfg.timeout)
+                if not waits:
+                    self._start(t, self.cfg.period + self.cfg.timeout, 0)
+                    self.restart_reach = behind - 1
             return []
         if ahead <= WINDOW - 1 + gap_max:
             if not self._slot_free(item):
@@ -515,10 +518,6 @@ class PacketFrontEnd(StreamFrontEnd):
         has passed leaves the last interval running while its fill waits.
         """
         return self.owed == 0 or cycle > self._deadline() - self.cfg.period
-
-    def _restart_matters(self):
-        """A restart at the fill limit still puts off a resynchronization."""
-        return True
 
     def settle(self, cycle):
         """Fix the intervals that start before a write that takes effect in cycle is seen."""

@@ -400,5 +400,5 @@ def test_each_beams_late_packets_restart_by_its_own_clusterer(monkeypatch):
     # and the number after them is taken as E.
     assert (free["FE_TIMEOUT_FILL"], free["FE_LATE"], free["FE_SPECTRA"]) == (6, 6, 24)
     assert (waiting["FE_TIMEOUT_FILL"], waiting["FE_LATE"], waiting["FE_SPECTRA"]) == (8, 8, 22)
-    assert all(not restarted for _, restarted in result.front_end[1].restart_decisions)
-    assert all(restarted for _, restarted in result.front_end[0].restart_decisions)
+    assert all(not restarted for _, restarted, _ in result.front_end[1].restart_decisions)
+    assert all(restarted for _, restarted, _ in result.front_end[0].restart_decisions)

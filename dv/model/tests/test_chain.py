@@ -163,3 +163,41 @@ def test_results_do_not_depend_on_start_state():
         outs.append(([r.beats() for r in result.records], result.counters))
     assert outs[0] == outs[1]
     assert outs[0][0]
+
+
+def test_a_restart_decided_while_the_clusterer_changes_is_flagged(tmp_path):
+    from types import SimpleNamespace
+
+    from igz_model.gen import CLUSTER_MARGIN, CaseBuilder
+
+    builder, meta = generate(case(seed=3, pulses=[{"at": 220, "trial": 30, "width": 2, "amplitude": 3.0}]), tmp_path)
+    assert meta["triggers"] == 1
+    changes = builder.result.cluster_changes  # the cluster comes, and goes when it fires
+    assert len(changes) == 2 and all(first < last for first, last in changes)
+    first, last = changes[-1]
+
+    front_end = SimpleNamespace(restart_decisions=[(first - 1, True, first + 500), (last + CLUSTER_MARGIN + 1, False, last + 900)])
+    assert CaseBuilder.uncertain_restarts(None, front_end, [(first, last)], []) == []
+
+    # Data sent before the earlier deadline makes the outcome moot
+    front_end.restart_decisions.append((last + CLUSTER_MARGIN, False, last + 900))
+    assert CaseBuilder.uncertain_restarts(None, front_end, [(first, last)], [last + 899]) == []
+    assert CaseBuilder.uncertain_restarts(None, front_end, [(first, last)], [last + 900]) == [last + CLUSTER_MARGIN]
+
+
+def test_an_uncertain_restart_is_flagged_only_when_the_other_decision_changes_the_outcome(tmp_path):
+    # In both cases late spectra come while the pulse's cluster is made. In
+    # deadline_miss each one is filled whichever way the restart goes, and
+    # in deadline_straddle the other decision changes what is accepted.
+    miss, _ = generate(json.loads((CASES / "deadline_miss.json").read_text()), tmp_path / "miss")
+    uncertain = miss.uncertain_restarts(
+        miss.result.front_end,
+        miss.result.cluster_changes,
+        sorted(s.cycle for s in miss.result.spectra_out if not s.fill),
+    )
+    assert uncertain and miss.warnings == []
+    flipped = miss.run_model(miss.drain, miss.stall, flips={0: uncertain})
+    assert miss.model_outcome(flipped) == miss.model_outcome(miss.result)
+
+    straddle, _ = generate(json.loads((CASES / "deadline_straddle.json").read_text()), tmp_path / "straddle")
+    assert any("depends on when the clusterer changes" in warning for warning in straddle.warnings)

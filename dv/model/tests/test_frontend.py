@@ -270,7 +270,9 @@ def test_late_spectra_while_a_cluster_waits_leave_the_fills_one_period_apart():
     assert fe.receive(spectrum(6, 14, 3100), clusterer) == []
     assert fe.next_deadline() == 3101 + 500
     assert counters["FE_TIMEOUT_FILL"] == 4 and counters["FE_LATE"] == 4 and counters["FE_STRAY"] == 1
-    assert fe.restart_decisions == [(1600, False), (2000, False), (2100, False), (2700, False), (3100, True)]
+    decided = [(cycle, restarted) for cycle, restarted, _ in fe.restart_decisions]
+    assert decided == [(1600, False), (2000, False), (2100, False), (2700, False), (3100, True)]
+    assert [earliest for _, _, earliest in fe.restart_decisions] == [1904, 2304, 2304, 3001, 3401]
 
 
 def test_late_spectrum_in_the_cycle_of_a_fill_while_a_cluster_waits_keeps_the_fill_reload():

@@ -678,7 +678,9 @@ def test_no_late_packet_restarts_while_a_cluster_waits_and_the_first_after_the_f
         assert fe.next_deadline() == 4200 + 400 * (number - 13) + 500
     assert arrive_with(fe, clusterer, 8, 18, 6200) == ([], [(18, False, False)])
     assert counters["FE_TIMEOUT_FILL"] == 7 and counters["FE_LATE"] == 7
-    assert fe.restart_decisions == [(3400, False), (3800, False), (4200, True), (4600, True), (5000, True), (5400, True), (5800, True)]
+    decided = [(cycle, restarted) for cycle, restarted, _ in fe.restart_decisions]
+    assert decided == [(3400, False), (3800, False), (4200, True), (4600, True), (5000, True), (5400, True), (5800, True)]
+    assert fe.restart_decisions[0][2] == 3500 and fe.restart_decisions[2][2] == 3900 + 400
 
 
 def test_restart_reach_follows_the_late_reach_and_saturates():
