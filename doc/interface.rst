@@ -494,12 +494,22 @@ restart nothing, so the fills go on at the nominal pace and the cluster
 closes on time. The first late packet of the run after it has fired puts the
 deadlines back in step with the source. Stale copies from a stopped source
 restart the interval at most once each, so fills and a resynchronization still
-come.
+come. The fills made while a cluster waits replace the source's numbers that
+come behind them, so up to ``DECIM x (W + 8)`` real spectra after a pause are
+dropped as late, and a second pulse in them is lost.
+
+Whether a cluster waits is read in the cycle of the packet's decision. A
+cluster opens or fires at the end of a sweep, so the outcome is free for a
+late packet whose decision comes after the last spectrum of that sweep's batch
+has arrived and before 64 cycles after the sweep has ended. Such a packet may
+restart the interval or not. The same holds for a late, duplicate or stray
+spectrum at the stream input.
 
 ``R`` is cleared by the decision that sends a packet as data, so a fill that
 sends held numbers along leaves it at zero. It stops at 8,191. While the hold
 timeout is off no fill adds to it, and a packet sent as data still clears
-it. The restart is an interval of
+it. ``M`` follows the same rules, and a late packet restarts nothing and
+leaves ``M`` as it is while the hold timeout is off. The restart is an interval of
 ``FE_PERIOD + FE_TIMEOUT`` that starts in the packet's cycle and takes the
 settings as any such interval does (see below). An interval runs from the
 cycle after its start up to the cycle in which it ends, so a late packet in
@@ -510,8 +520,8 @@ the old deadline, and ``E`` is not overdue again for a resynchronization run
 until the new deadline has passed.
 
 A valid packet whose last beat comes in the cycle of a fill's deadline or in
-the two cycles after it is handled before that fill, with the ``R`` from
-before it. If the packet neither moves ``E`` nor restarts the interval, the
+the two cycles after it is handled before that fill, with the ``R`` and
+``M`` from before it. If the packet neither moves ``E`` nor restarts the interval, the
 fill is made in the cycle after its last beat. A fill also waits until the
 numbers sent by earlier decisions and fills have all left, one per cycle from
 the cycle after each. This can delay a fill only when ``FE_PERIOD +
@@ -542,16 +552,17 @@ zero to ``FE_PERIOD`` stops the hold timeout from cycle ``c + 5``, and a nonzero
 ``FE_PERIOD`` written while it is off sets the deadline of ``E`` to ``c + 6
 + FE_PERIOD + FE_TIMEOUT``.
 
-``FE_TIMEOUT`` trades reorder depth against trigger latency. The host keeps
-``FE_TIMEOUT`` at most ``(DECIM + 1) x FE_PERIOD``, with ``DECIM`` of the
-plan, at one beam and at four (see *Latency*). This allows two positions of
-reordering at ``DECIM = 1`` and the whole window at ``DECIM = 8``. Deeper
-reordering at low ``DECIM`` is handled as loss.
+``FE_TIMEOUT`` trades reorder depth against trigger latency. Within the
+limit that *Latency* gives, a packet may come up to ``DECIM`` positions late
+and still be sent as data, because it arrives at least one frame after its
+due time plus ``DECIM`` periods. That is one position at ``DECIM = 1`` and
+the whole window from ``DECIM = 7``. Deeper reordering is handled as loss.
 
 A restart moves the deadline of ``E`` to ``FE_PERIOD + FE_TIMEOUT`` after the
 late packet, which is at most ``FE_PERIOD + FE_TIMEOUT`` plus two cycles later
-than before, unless the fill was waiting at the fill limit. Because no restart
-is made while a cluster waits to fire, a restart never delays a trigger.
+than before, unless the fill was waiting. Because no restart is made while a
+cluster waits to fire, a restart never delays the trigger of an open
+cluster.
 
 Candidate output
 ----------------
@@ -1136,9 +1147,19 @@ front end and up to ``2.7`` for the sweep and its queue. This leaves
 ``(1.2 x DECIM + 1)`` input periods for a spectrum held or lost in the
 pulse's batch, which costs ``FE_TIMEOUT`` however many of the batch are held
 or lost. The host therefore keeps ``FE_TIMEOUT`` at most ``(DECIM + 1) x
-FE_PERIOD`` in both variants and at both beam counts. After an outage or a
-pause of the source the fills keep the nominal pace while a cluster waits to
-fire (see *Watchdog* and *Hold timeout*), so the bound holds there too.
+FE_PERIOD`` in both variants and at both beam counts. Across a plan change
+that changes ``DECIM`` the smaller of the two limits applies until the new
+plan is active (``PENDING`` clear).
+
+After an outage or a pause of the source the fills keep the nominal pace
+while a cluster waits to fire (see *Watchdog* and *Hold timeout*), so the
+bound holds for an open cluster. A spectrum of the pulse's batch that comes
+late because the source paused counts from its arrival. For example, at
+``DECIM = 1`` with ``FE_TIMEOUT`` of two periods, a source that pauses just
+after the pulse's last spectrum and resumes with the two numbers that were
+filled restarts the deadline twice, because no cluster is open yet, and the
+batch completes with the source's next spectrum. The bound is then counted
+from that spectrum.
 
 Four-beam build
 ---------------
