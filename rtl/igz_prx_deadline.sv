@@ -20,13 +20,15 @@ module igz_prx_deadline
     input  logic                  i_fills_full,
     input  logic                  i_rebase,        // E follows a packet sent now
     input  logic                  i_arrive,        // the packet numbered E arrives
-    input  logic                  i_late,          // a packet numbered below E is dropped
+    input  logic                  i_late,          // a late packet within M below E
+    input  logic     [ RUN_W-1:0] i_late_gap,      // E - 1 - s of that packet
     input  logic     [STEP_W-1:0] i_step,          // numbers that leave the window
     input  logic                  i_sent_data,     // a decision or fill sends a packet as data
     output logic                  o_timeout_on,    // FE_PERIOD nonzero
     output logic                  o_expired,       // the deadline of E has passed
     output logic                  o_fire,          // timeout fill for E
-    output logic     [ RUN_W-1:0] o_run            // timeout fills since the last packet sent
+    output logic     [ RUN_W-1:0] o_run,           // timeout fills since the last packet sent
+    output logic     [ RUN_W-1:0] o_reach          // fills of the run not yet restarted (M)
 );
 
   localparam int unsigned TIMER_W = HOLD_TIMER_W;
@@ -41,6 +43,8 @@ module igz_prx_deadline
   logic timer_zero_nxt;
   logic [STEP_W-1:0] owed_r;
   logic [STEP_W-1:0] owed_nxt;
+  logic [RUN_W-1:0] reach_r;
+  logic [RUN_W-1:0] reach_nxt;
 
   // ==========================================================================
   // TIMEOUT FILLS
@@ -81,7 +85,11 @@ module igz_prx_deadline
   // its successors count whole periods from there. The zero flag of the timer
   // is registered beside it to keep the 25-bit compare off the fill decision.
   // A late packet restarts only the last interval of the chain, also once it
-  // has run out and its fill waits.
+  // has run out and its fill waits, and never while a cluster waits to fire.
+  logic late_restart;
+
+  assign late_restart = i_late && (owed_r == '0) && i_cfg.on && i_cfg.was_on && !i_trig_pending;
+
   always_comb begin
     timer_nxt = timer_r;
     timer_zero_nxt = timer_zero_r;
@@ -90,7 +98,7 @@ module igz_prx_deadline
       timer_nxt = i_cfg.top;
       timer_zero_nxt = i_cfg.top_zero;
       owed_nxt = '0;
-    end else if (i_rebase || (i_late && (owed_r == '0))) begin
+    end else if (i_rebase || late_restart) begin
       timer_nxt = i_cfg.top_less;
       timer_zero_nxt = i_cfg.top_less_zero;
       owed_nxt = '0;
@@ -113,6 +121,26 @@ module igz_prx_deadline
   end
 
   // ==========================================================================
+  // RESTART REACH
+  // ==========================================================================
+  // M counts as the fill run does and drops below each number that restarts,
+  // so every filled number restarts the deadline once at most
+  always_comb begin
+    reach_nxt = reach_r;
+    if (i_sent_data) begin
+      reach_nxt = '0;
+    end else if (fire) begin
+      if (reach_r != '1) begin
+        reach_nxt = reach_r + 1'b1;
+      end
+    end else if (late_restart) begin
+      reach_nxt = i_late_gap;
+    end
+  end
+
+  assign o_reach = reach_r;
+
+  // ==========================================================================
   // REGISTERS
   // ==========================================================================
   always_ff @(posedge i_clk) begin
@@ -120,10 +148,12 @@ module igz_prx_deadline
       timer_r <= '0;
       timer_zero_r <= 1'b1;
       owed_r <= '0;
+      reach_r <= '0;
     end else begin
       timer_r <= timer_nxt;
       timer_zero_r <= timer_zero_nxt;
       owed_r <= owed_nxt;
+      reach_r <= reach_nxt;
     end
   end
 
@@ -135,25 +165,31 @@ module igz_prx_deadline
   a_timer_zero_fv :
   assert property (@(posedge i_clk) !i_rst_n || (timer_zero_r == (timer_r == '0)));
 
-  // A late packet never meets another event that moves the deadline, and it
-  // restarts the last interval of the chain as an arrival as E does
+  // A late packet never meets another event that moves the deadline. It
+  // restarts the last interval of the chain as an arrival as E does and
+  // leaves M below its own number. Any other late packet, among them every
+  // one while a cluster waits to fire, leaves the deadline and M as they were.
   logic late_restart_r;  // checked a cycle later
   logic late_kept_r;
   logic [TIMER_W-1:0] top_less_past_r;
   logic [TIMER_W-1:0] timer_past_r;
   logic [STEP_W-1:0] owed_past_r;
+  logic [RUN_W-1:0] reach_past_r;
+  logic [RUN_W-1:0] gap_past_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_restart_r <= 1'b0;
       late_kept_r <= 1'b0;
     end else begin
-      late_restart_r <= i_late && (owed_r == '0) && !(i_cfg.on && !i_cfg.was_on);
-      late_kept_r <= i_late && (owed_r != '0) && !(i_cfg.on && !i_cfg.was_on);
+      late_restart_r <= late_restart;
+      late_kept_r <= i_late && !late_restart && !(i_cfg.on && !i_cfg.was_on);
     end
     top_less_past_r <= i_cfg.top_less;
     timer_past_r <= timer_r;
     owed_past_r <= owed_r;
+    reach_past_r <= reach_r;
+    gap_past_r <= i_late_gap;
   end
 
   a_late_alone_fv :
@@ -161,11 +197,16 @@ module igz_prx_deadline
       (!i_rebase && !i_arrive && !fire && !i_sent_data));
   a_late_restart_fv :
   assert property (@(posedge i_clk) !i_rst_n || !late_restart_r ||
-      ((timer_r == top_less_past_r) && (owed_r == '0)));
+      ((timer_r == top_less_past_r) && (owed_r == '0) && (reach_r == gap_past_r) &&
+       (gap_past_r < reach_past_r)));
   a_late_kept_fv :
-  assert property (@(posedge i_clk) !i_rst_n || !late_kept_r ||
+  assert property (@(posedge i_clk) !i_rst_n || !late_kept_r || ((reach_r == reach_past_r) &&
       ((timer_past_r != '0) ? ((timer_r == timer_past_r - 1'b1) && (owed_r == owed_past_r)) :
-                              (owed_r == owed_past_r - 1'b1)));
+       (owed_past_r != '0) ? (owed_r == owed_past_r - 1'b1) : ((timer_r == '0) && (owed_r == '0)))));
+  a_no_restart_pending_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !(late_restart && i_trig_pending));
+  a_reach_in_run_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (reach_r <= o_run));
 `endif
 
 endmodule

@@ -89,6 +89,8 @@ module igz_prx_seq
   logic [POS_W-1:0] st2_pos_r;
   logic st2_run_hit_r;
   logic st2_run_late_r;  // E - R <= s < E, R the fill run
+  logic st2_reach_late_r;  // E - M <= s < E, M the fills not yet restarted
+  logic [RUN_CMP_W-1:0] st2_gap_r;  // low part of E - 1 - s
 
   // Sequence state
   logic e_valid_r;
@@ -113,6 +115,7 @@ module igz_prx_seq
   logic run_fill_r;  // a timeout fill was made since the run began
   logic run_fill_nxt;
   logic [RUN_CMP_W+1:0] run_base_r;  // low part of E - 1 - R, signed
+  logic [RUN_CMP_W+1:0] reach_base_r;  // low part of E - 1 - M, signed
 
   // Line of numbers: pending release below E, the window from E on
   logic [WINDOW-1:0] ahead_r;
@@ -181,14 +184,18 @@ module igz_prx_seq
   // upper part of s - E is all ones. E - 1 - R is kept in run_base_r, formed
   // in every cycle from E and R, which stand still from the cycle before a
   // packet reaches this stage to its decision. The compare then takes two
-  // carry chains side by side, off the decision path.
+  // carry chains side by side, off the decision path. The reach of a restart
+  // (M) is compared in the same way from reach_base_r, and shares the upper
+  // part with R.
   localparam int unsigned RUN_HIGH_W = SEQ_W - RUN_CMP_W;
 
   typedef logic [RUN_CMP_W-1:0] run_low_t;
   typedef logic [RUN_HIGH_W-1:0] run_high_t;
 
   logic [RUN_W-1:0] fill_run;  // timeout fills since the last packet sent
+  logic [RUN_W-1:0] restart_reach;  // fills of the run not yet restarted
   run_low_t run_reach;  // the fill run, cut to the compare width
+  run_low_t reach_cut;  // the same for the restart reach
   seq_t e_run_not;  // upper part of ~E over a low part of ones
   seq_groups_t e_run_zeros;
   /* verilator lint_off UNUSEDSIGNAL */  // the upper part of E only
@@ -199,11 +206,16 @@ module igz_prx_seq
   logic [RUN_CMP_W+1:0] st1_run_diff;  // low part of E - 1 - R - s
   logic st1_run_low;
   logic st1_run_high;
+  logic [RUN_CMP_W+1:0] st1_reach_diff;  // low part of E - 1 - M - s
+  logic st1_reach_low;
+  run_low_t st1_gap;  // low part of E - 1 - s
 
   if (RUN_CMP_W >= RUN_W) begin : g_run_reach_full
     assign run_reach = run_low_t'(fill_run);
+    assign reach_cut = run_low_t'(restart_reach);
   end else begin : g_run_reach_cut
     assign run_reach = (fill_run > RUN_W'({RUN_CMP_W{1'b1}})) ? '1 : run_low_t'(fill_run);
+    assign reach_cut = (restart_reach > RUN_W'({RUN_CMP_W{1'b1}})) ? '1 : run_low_t'(restart_reach);
   end
 
   assign e_run_not = {~e_r[SEQ_W-1:RUN_CMP_W], run_low_t'('1)};
@@ -217,6 +229,11 @@ module igz_prx_seq
       st1_run_diff[RUN_CMP_W+1];
   assign st1_run_high = st1_run_wrap ? (st1_seq_r[SEQ_W-1:RUN_CMP_W] == e_run_high_down) :
       (st1_seq_r[SEQ_W-1:RUN_CMP_W] == e_r[SEQ_W-1:RUN_CMP_W]);
+
+  assign st1_reach_diff = reach_base_r - {2'b00, st1_seq_r[RUN_CMP_W-1:0]};
+  assign st1_reach_low = st1_run_wrap ? (st1_reach_diff[RUN_CMP_W+1:RUN_CMP_W] == 2'b10) :
+      st1_reach_diff[RUN_CMP_W+1];
+  assign st1_gap = e_r[RUN_CMP_W-1:0] + ~st1_seq_r[RUN_CMP_W-1:0];
 
   // ==========================================================================
   // HOLD TIMEOUT
@@ -241,6 +258,7 @@ module igz_prx_seq
   logic pos_in_window;
   logic cls_first;
   logic cls_behind;  // late or duplicate below E
+  logic cls_reach;  // late within the restart reach
   logic cls_late;
   logic cls_hold;
   logic cls_slide;
@@ -260,6 +278,7 @@ module igz_prx_seq
 
   assign cls_first = st2_pkt && !e_valid_r;
   assign cls_behind = st2_pkt && e_valid_r && (st2_behind_r || st2_run_late_r);
+  assign cls_reach = cls_behind && st2_reach_late_r;
   assign cls_late = cls_behind || (st2_pkt && e_valid_r && st2_near_r && pos_in_window &&
       ahead[st2_pos_r]);
   assign cls_hold = st2_pkt && e_valid_r && st2_near_r && pos_in_window && !ahead[st2_pos_r];
@@ -385,13 +404,15 @@ module igz_prx_seq
       .i_fills_full  (i_fills_full),
       .i_rebase      (rebase),
       .i_arrive      (arrive),
-      .i_late        (cls_behind),
+      .i_late        (cls_reach),
+      .i_late_gap    (RUN_W'(st2_gap_r)),
       .i_step        (step),
       .i_sent_data   (sent_data),
       .o_timeout_on  (timeout_on),
       .o_expired     (expired),
       .o_fire        (fire),
-      .o_run         (fill_run)
+      .o_run         (fill_run),
+      .o_reach       (restart_reach)
   );
 
   always_comb begin
@@ -530,7 +551,10 @@ module igz_prx_seq
     st2_pos_r <= st1_low_diff[POS_W-1:0];
     st2_run_hit_r <= run_valid_r && (st1_seq_r == run_next_r);
     st2_run_late_r <= st1_run_low && st1_run_high;
+    st2_reach_late_r <= st1_reach_low && st1_run_high;
+    st2_gap_r <= st1_gap;
     run_base_r <= {2'b00, e_now[RUN_CMP_W-1:0]} + ~{2'b00, run_reach};
+    reach_base_r <= {2'b00, e_now[RUN_CMP_W-1:0]} + ~{2'b00, reach_cut};
 
     e_r <= e_nxt;
     e_group_ones_r <= seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(e_now);
@@ -570,12 +594,14 @@ module igz_prx_seq
   seq_t drain_count_r;  // number of the entry at the release pointer
   logic [7:0] since_pkt_r;  // cycles since the last valid packet, saturating
   line_idx_t pending;
+  seq_t late_back;  // E - s of the decided packet
   logic [7:0] run_age_r;  // cycles since the decision that began the run
   logic [7:0] resync_age_r;  // cycles since the last resynchronization
 
-  assign pending  = e_idx_r - r_idx_r;
-  assign e_ones   = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(e_r);
-  assign e_zeros  = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(~e_r);
+  assign pending = e_idx_r - r_idx_r;
+  assign late_back = e_now - st2_seq_r;
+  assign e_ones = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(e_r);
+  assign e_zeros = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(~e_r);
   assign st1_ones = seq_ops#(SEQ_W, SEQ_LOW_W)::group_ones(st1_seq_r);
 
   always_comb begin
@@ -727,15 +753,22 @@ module igz_prx_seq
                                            (st2_behind_r == (&diff[SEQ_W-1:WIN_W])) &&
                                            (st2_run_late_r == ((back != '0) &&
                                                                (back <= seq_t'(run_reach)))) &&
+                                           (st2_reach_late_r == ((back != '0) &&
+                                                                 (back <= seq_t'(reach_cut)))) &&
+                                           (st2_gap_r == run_low_t'(back - 1'b1)) &&
                                            (st2_pos_r == diff[POS_W-1:0]))));
   end
 
-  // The late reach stands ready when a packet reaches the compare
+  // The late reach and the restart reach stand ready when a packet reaches
+  // the compare
   logic run_base_ok;
+  logic reach_base_ok;
   logic sent_data_r;
 
   assign run_base_ok = !st1_pkt || !e_valid_r ||
       (run_base_r == {2'b00, e_r[RUN_CMP_W-1:0]} + ~{2'b00, run_reach});
+  assign reach_base_ok = !st1_pkt || !e_valid_r ||
+      (reach_base_r == {2'b00, e_r[RUN_CMP_W-1:0]} + ~{2'b00, reach_cut});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -806,9 +839,12 @@ module igz_prx_seq
   assert property (@(posedge i_clk) !i_rst_n || pipe_ok);
   a_run_base_fv :
   assert property (@(posedge i_clk) !i_rst_n || run_base_ok);
+  a_reach_base_fv :
+  assert property (@(posedge i_clk) !i_rst_n || reach_base_ok);
 
-  // Late packets below E restart the deadline, and a stray or a duplicate of
-  // a held number moves nothing. A packet sent as data ends the fill run.
+  // Late packets below E restart the deadline only within M, and a stray or
+  // a duplicate of a held number moves nothing. A packet sent as data ends
+  // the fill run.
   a_late_rule_fv :
   assert property (@(posedge i_clk) !i_rst_n || (cls_behind == (st2_pkt && e_valid_r &&
       (st2_behind_r || st2_run_late_r))));
@@ -817,6 +853,9 @@ module igz_prx_seq
       (cls_late && !cls_behind)) || !(arrive || rebase || cls_behind || fire || sent_data));
   a_run_cleared_fv :
   assert property (@(posedge i_clk) !i_rst_n || !sent_data_r || (fill_run == '0));
+  a_restart_in_reach_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !u_deadline.late_restart ||
+      (cls_reach && (late_back != '0) && (64'(late_back) <= 64'(restart_reach))));
 
   // Values formed a cycle late are not read in that cycle
   a_e_groups_fv :
