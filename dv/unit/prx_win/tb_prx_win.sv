@@ -145,6 +145,7 @@ module tb_prx_win;
   bit              m_run_fill;
   longint          m_due;  // due cycle of E
   int              m_wd_run;
+  int              m_reach;  // M, the fills of the run not yet restarted
   longint          m_last_pkt;  // cycle of the last valid o_done
   longint          m_last_start;  // start of the last interval of the chain to the deadline
   bit              m_run_started;
@@ -180,6 +181,7 @@ module tb_prx_win;
     m_run_len = 0;
     m_run_fill = 1'b0;
     m_wd_run = 0;
+    m_reach = 0;
     m_last_pkt = -100;
     m_last_start = 0;
     for (int i = 0; i < WINDOW; i++) m_held[i] = 1'b0;
@@ -203,6 +205,7 @@ module tb_prx_win;
     if (data) begin
       m_count[EV_SPECTRA]++;
       m_wd_run = 0;
+      m_reach  = 0;
     end else if (timeout_fill) begin
       m_count[EV_TIMEOUT_FILL]++;
     end else begin
@@ -249,14 +252,17 @@ module tb_prx_win;
     end
     d = (s - m_e) & SEQ_MASK;
     back = (m_e - s) & SEQ_MASK;
-    // Below E by up to the window or the fill run: late, and the last
-    // interval of the chain restarts as at an arrival as E
+    // Below E by up to the window or the fill run: late. A number of the run
+    // within M restarts the last interval of the chain as at an arrival as E,
+    // unless a cluster waits to fire, and M then stops below it.
     if ((back >= 1) && ((back <= WINDOW) || (back <= longint'(m_wd_run)))) begin
       m_count[EV_LATE]++;
       m_run_clear();
-      if (now > m_last_start) begin
+      if ((back <= longint'(m_reach)) && !trig_pending && (fe_cfg.period != 0) &&
+          (now > m_last_start)) begin
         m_due = now + longint'(fe_cfg.period);
         m_last_start = now;
+        m_reach = int'(back) - 1;
       end
       return 1'b0;
     end
@@ -312,6 +318,7 @@ module tb_prx_win;
         m_count[EV_SPECTRA]++;
         m_count[EV_RESYNC]++;
         m_wd_run = 0;
+        m_reach = 0;
         m_e = seq_add(s, 1);
         m_due = now + longint'(fe_cfg.period);
         m_last_start = now;
@@ -418,6 +425,7 @@ module tb_prx_win;
       if (expired && (now - m_last_pkt > DECISION_DELAY) && m_may_fill()) begin
         m_send(now, 1'b0, 1'b1);
         if (m_wd_run < 8191) m_wd_run++;
+        if (m_reach < 8191) m_reach++;
         m_cascade(now);
         m_last_start = m_due + longint'(fe_cfg.timeout) - longint'(fe_cfg.period);
       end
@@ -950,11 +958,13 @@ module tb_prx_win;
 
     // EARLY PACKET SLIDE WITH FE_TIMEOUT BELOW FE_PERIOD
     // 6020 comes before 6010 and slides the window, so 6010 to 6012 are gap
-    // fills and E is 6013. The source's 6010 to 6012 are late and restart
-    // the deadline, so 6013 on arrive as E and no timeout fill is made.
-    // 6019 arrives with 6020 held, so the chain to 6021 has two intervals.
-    // The duplicate of 6018 comes in the first and must not restart it,
-    // or 6021 would be filled before it arrives.
+    // fills and E is 6013. Gap fills are not in the fill run, so the source's
+    // 6010 to 6012 are late and restart nothing, and 6013 to 6015 are
+    // timeout fills. The source's 6013 to 6015 then restart the deadline once
+    // each and 6016 on arrive as E. 6019 arrives with 6020 held, so the chain
+    // to 6021 has two intervals. The duplicate of 6018 comes in the first and
+    // the source's 6020 in the second, and neither restarts, as both were
+    // sent as data.
     set_watchdog(100, 30);
     do_reset();
     timeouts_before = m_count[EV_TIMEOUT_FILL];
@@ -968,7 +978,7 @@ module tb_prx_win;
     packet_at(6020, t0 + 2000);
     for (int i = 21; i < 30; i++) packet_at(6000 + i, t0 + 100 * i);
     wait_cycles(20);
-    expect_delta("early slide", timeouts_before, late_before, stray_before, 0, 5, 0);
+    expect_delta("early slide", timeouts_before, late_before, stray_before, 3, 8, 0);
 
     // A STRAY AND A HELD DUPLICATE NEVER MOVE THE DEADLINE
     // 6030 is lost, a stray comes just before its deadline, and 6030 then
@@ -988,6 +998,58 @@ module tb_prx_win;
     wait_cycles(20);
     expect_delta("stray, held duplicate", timeouts_before, late_before, stray_before, 2, 3, 1);
     end_phase("early slide, stray, held duplicate");
+
+    // A STALE COPY RESTARTS ONCE
+    // The source stops after 7009, so 7010 and 7011 are filled and M is 2.
+    // 7010 comes then and restarts the deadline, leaving M at 1. A second
+    // copy of it just before the new deadline is two below E and restarts
+    // nothing, so 7012 is filled as well. 7011 is lost, and 7012 restarts
+    // once more, so 7013 on arrive as E.
+    do_reset();
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    t0 = cycle + 50;
+    for (int i = 0; i < 10; i++) packet_at(7000 + i, t0 + 100 * i);
+    packet_at(7010, t0 + 1150);
+    packet_at(7010, t0 + 1270);
+    packet_at(7012, t0 + 1350);
+    for (int i = 13; i < 19; i++) packet_at(7000 + i, t0 + 100 * i + 150);
+    wait_cycles(20);
+    expect_delta("stale copy", timeouts_before, late_before, stray_before, 3, 3, 0);
+
+    // A DUPLICATE OF A SENT NUMBER
+    // 7019 is delayed past its deadline, and a copy of 7018, which was sent
+    // as data, comes just before it. The copy restarts nothing, so 7019 is
+    // filled at its deadline, and the delayed 7019 is late and restarts it.
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    packet_at(7018, t0 + 2070);
+    packet_at(7019, t0 + 2100);
+    for (int i = 20; i < 26; i++) packet_at(7000 + i, t0 + 100 * i + 150);
+    wait_cycles(20);
+    expect_delta("duplicate of a sent number", timeouts_before, late_before, stray_before, 1, 2,
+                 0);
+
+    // NO RESTART WHILE A CLUSTER WAITS TO FIRE
+    // The source stops after 7025, so 7026 to 7028 are filled. The pending
+    // input is high when the source's 7026 and 7027 come, so they restart
+    // nothing and 7029 and 7030 are filled on time. 7028 is the first late
+    // packet after the input falls and restarts the deadline, and so do 7029
+    // and 7030, once each. 7031 on arrive as E.
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    trig_pending = 1'b1;
+    packet_at(7026, t0 + 3000);
+    packet_at(7027, t0 + 3100);
+    wait_cycles(10);
+    trig_pending = 1'b0;
+    for (int i = 28; i < 36; i++) packet_at(7000 + i, t0 + 100 * i + 400);
+    wait_cycles(20);
+    expect_delta("pending", timeouts_before, late_before, stray_before, 5, 5, 0);
+    end_phase("stale copy, sent duplicate, pending");
     plan_active = 1'b0;
     set_watchdog(100, 150);
 
