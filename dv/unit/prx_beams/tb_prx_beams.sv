@@ -490,13 +490,42 @@ module tb_prx_beams;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // The timed phases place frames so that none waits for the one before it
+  bit check_on_time = 0;
+
   task automatic send_at(int beam, longint unsigned seq, longint at);
     while (cycle < at) @(posedge clk);
+    if (check_on_time && (cycle != at)) begin
+      fail($sformatf("beam %0d frame %0d sent %0d cycles late", beam, seq, cycle - at));
+    end
     send_frame(beam, seq, 0);
+  endtask
+
+  typedef struct {
+    longint at;
+    int beam;
+    longint unsigned seq;
+    bit late;  // dropped as late, so left out of the beam 0 order check
+  } timed_t;
+
+  task automatic send_timed(ref timed_t plan_q[$]);
+    timed_t item;
+    plan_q.sort() with (item.at);
+    foreach (plan_q[k]) begin
+      // The pending trigger of beam 2 falls before the third number of its
+      // source after the pause
+      if (plan_q[k].beam == 2 && plan_q[k].seq == next_seq[2] + 8) pending_held[2] = 1'b0;
+      send_at(plan_q[k].beam, plan_q[k].seq, plan_q[k].at);
+      if (plan_q[k].beam == 0 && plan_q[k].late) void'(beam0_sent.pop_back());
+      // and rises after its second packet, as the fill limit it lifts would
+      // otherwise let the watchdog go on from where it stopped
+      if (plan_q[k].beam == 2 && plan_q[k].seq == next_seq[2] + 1) pending_held[2] = 1'b1;
+    end
   endtask
 
   // Late, gap-fill and timeout-fill events of each beam since a snapshot
   int snap[BEAMS][9];
+  int first_snap[BEAMS][9];  // taken before the first timed phase
 
   task automatic expect_events(string phase, int beam, int late, int gap, int timeouts);
     int got_late = dut_ev[beam][5] - snap[beam][5];
@@ -604,21 +633,19 @@ module tb_prx_beams;
     // twelve numbers are then late through the fill run and restart the
     // deadline, and no further fill is made. Beam 2 gets one packet twenty
     // ahead just before number ten, which slides the window by three gap
-    // fills. Its source's next three numbers are then late and restart the
-    // deadline, and its own copy of the early number is late too. Beams 0 and
-    // 3 stay in step and see no late packet and no fill.
+    // fills. Gap fills are not in the fill run, so its source's next three
+    // numbers are late and restart nothing, and the three numbers after them
+    // are filled at their deadlines. The source's copies of those restart the
+    // deadline once each, and its own copy of the early number is late too.
+    // Beams 0 and 3 stay in step and see no late packet and no fill.
     period = PERIOD;
     timeout = 60;
     drain(20);
     if (beam0_sent.size() != 0) fail($sformatf("%0d beam 0 spectra missing", beam0_sent.size()));
     for (int b = 0; b < BEAMS; b++) next_seq[b] = last_count[b] + 1;
     snap = dut_ev;
+    first_snap = snap;
     begin
-      typedef struct {
-        longint at;
-        int beam;
-        longint unsigned seq;
-      } timed_t;
       timed_t plan_q[$];
       timed_t item;
       longint t0;
@@ -629,8 +656,8 @@ module tb_prx_beams;
           at = t0 + longint'(PERIOD) * i + 35 * b;
           if (b == 1 && i >= 10) at += 12 * PERIOD;
           if (b == 1 && i >= 28) continue;
-          if (b == 2 && i == 10) plan_q.push_back('{at - 100, 2, next_seq[2] + 20});
-          plan_q.push_back('{at, b, next_seq[b] + longint'(i)});
+          if (b == 2 && i == 10) plan_q.push_back('{at - 100, 2, next_seq[2] + 20, 0});
+          plan_q.push_back('{at, b, next_seq[b] + longint'(i), 0});
         end
       end
       plan_q.sort() with (item.at);
@@ -645,9 +672,72 @@ module tb_prx_beams;
     end
     expect_events("late restart", 0, 0, 0, 0);
     expect_events("late restart", 1, 12, 0, 12);
-    expect_events("late restart", 2, 4, 3, 0);
+    expect_events("late restart", 2, 7, 3, 3);
     expect_events("late restart", 3, 0, 0, 0);
     for (int b = 0; b < BEAMS; b++) next_seq[b] += 40;
+    timeout = TIMEOUT;
+    drain(6000);
+
+    // ONE RESTART PER FILLED NUMBER, NONE WHILE A CLUSTER WAITS TO FIRE
+    // Each beam follows one rule of its own, at the same time as the others,
+    // with FE_TIMEOUT below FE_PERIOD and number n + k of a beam due in
+    // period k at the beam's phase.
+    // Beam 0 pauses after n + 9, so n + 10 and n + 11 are filled and M is 2.
+    // Its source resumes with n + 10, which restarts the deadline and leaves
+    // M at 1, and a second copy of n + 10 just before the new deadline is
+    // two below E and restarts nothing, so n + 12 is filled too. n + 11 is
+    // lost, n + 12 restarts, and n + 13 on arrive as E.
+    // Beam 1 delays n + 10 past its deadline and sends a copy of n + 9, which
+    // was sent as data, just before it. The copy restarts nothing, so n + 10
+    // is filled on time, and the delayed n + 10 restarts the deadline.
+    // Beams 2 and 3 pause after n + 5, so n + 6 to n + 8 are filled, and their
+    // sources resume with n + 6 two periods behind. Beam 2 has its pending
+    // trigger high until just before its source's n + 8. Its n + 6 and n + 7
+    // restart nothing and n + 9 and n + 10 are filled. Its n + 8 is the first
+    // late packet after the trigger falls and restarts, and so do n + 9 and
+    // n + 10. Beam 3 has no pending trigger, so its n + 6 to n + 8 restart the
+    // deadline once each and no further fill is made.
+    period = PERIOD;
+    timeout = 60;
+    drain(20);
+    if (beam0_sent.size() != 0) fail($sformatf("%0d beam 0 spectra missing", beam0_sent.size()));
+    for (int b = 0; b < BEAMS; b++) next_seq[b] = last_count[b] + 1;
+    snap = dut_ev;
+    begin
+      timed_t plan_q[$];
+      longint t0;
+      longint base[BEAMS];
+      t0 = cycle + 100;
+      for (int b = 0; b < BEAMS; b++) base[b] = t0 + 35 * b;
+      for (int k = 0; k < 20; k++) begin
+        // beam 0
+        if (k < 10) plan_q.push_back('{base[0] + longint'(PERIOD) * k, 0, next_seq[0] + k, 0});
+        else if (k != 11) plan_q.push_back('{base[0] + longint'(PERIOD) * (k + 1) + 90, 0,
+                                             next_seq[0] + k, k <= 12});
+        // beam 1
+        if (k != 10) plan_q.push_back('{base[1] + longint'(PERIOD) * k, 1, next_seq[1] + k, 0});
+        // beams 2 and 3
+        for (int b = 2; b < BEAMS; b++) begin
+          if (k < 6) plan_q.push_back('{base[b] + longint'(PERIOD) * k, b, next_seq[b] + k, 0});
+          else if (k < 18) plan_q.push_back('{base[b] + longint'(PERIOD) * (k + 2) + 100, b,
+                                              next_seq[b] + k, 0});
+        end
+      end
+      // the last of beam 1 keeps its deadline past the end of the phase
+      plan_q.push_back('{base[1] + longint'(PERIOD) * 20, 1, next_seq[1] + 20, 0});
+      plan_q.push_back('{base[0] + longint'(PERIOD) * 12 + 130, 0, next_seq[0] + 10, 1});
+      plan_q.push_back('{base[1] + longint'(PERIOD) * 10 + 50, 1, next_seq[1] + 9, 0});
+      plan_q.push_back('{base[1] + longint'(PERIOD) * 10 + 90, 1, next_seq[1] + 10, 0});
+      check_on_time = 1;
+      send_timed(plan_q);
+      check_on_time = 0;
+      drain(60);
+    end
+    expect_events("one restart per number", 0, 3, 0, 3);
+    expect_events("one restart per number", 1, 2, 0, 1);
+    expect_events("one restart per number", 2, 5, 0, 5);
+    expect_events("one restart per number", 3, 3, 0, 3);
+    for (int b = 0; b < BEAMS; b++) next_seq[b] += 21;
     timeout = TIMEOUT;
     drain(6000);
 
@@ -691,7 +781,7 @@ module tb_prx_beams;
     $display("beam 0 checked against its frames: %0d; beam id out of range: %0d, with a bad magic: %0d",
              beam0_checked, out_of_range, bad_payload);
     if (matched[1] < ROUNDS || fills[2] == 0 || dut_ev[2][2] == 0 || dut_ev[2][1] == 0 ||
-        dut_ev[2][5] == 0 || snap[1][5] != 0 || dut_ev[3][4] == 0 || dut_ev[3][1] == 0) begin
+        dut_ev[2][5] == 0 || first_snap[1][5] != 0 || dut_ev[3][4] == 0 || dut_ev[3][1] == 0) begin
       fail("the sequences did not reach every case");
     end
     if (errors == 0) $display("PASS");
