@@ -345,11 +345,12 @@ number of numbers sent on.
    * - slide, first packet after reset, resynchronization
      - ``t + FE_PERIOD + FE_TIMEOUT``
      - ``FE_PERIOD + FE_TIMEOUT - 1``, 0
-   * - packet dropped as late below ``E``, no period owed
+   * - late packet with ``1 <= E - s <= M``, no period owed, no cluster
+       waiting to fire
      - ``t + FE_PERIOD + FE_TIMEOUT``
      - ``FE_PERIOD + FE_TIMEOUT - 1``, 0
-   * - packet held ahead of ``E``, duplicate of a held one, stray, or late
-       below ``E`` with periods owed
+   * - packet held ahead of ``E``, duplicate of a held one, stray, or any
+       other late packet
      - unchanged
      - unchanged
 
@@ -386,9 +387,17 @@ The count ``wd_run`` of ``igz_fill_limit`` is also the ``R`` of the late rule.
 A fill that sends held numbers along is passed to it as a clear alone, so the
 count is zero after it, as the interface asks. No fill is made between a
 decision and the moment its numbers have left, so this count and one cleared
-as the data enter the release queue agree whenever a fill is decided. A late
-packet tests only for a period owed, so it also restarts a deadline that has
-passed while its fill waits.
+as the data enter the release queue agree whenever a fill is decided.
+
+``M``, the part of the run that a late packet may still restart from, is a
+second 13-bit count in ``igz_prx_deadline``. It takes the same fill and clear
+as ``wd_run``, so it never exceeds ``R``, and a restart by ``s`` loads it with
+``E - 1 - s``. A late packet restarts the deadline when ``M`` reaches it, no
+period is owed and ``i_trig_pending`` is low. Any other late packet leaves
+the timer, the periods owed and ``M`` as they were. The restart tests for a
+period owed and not for a running timer, so it also restarts a deadline that
+has passed while its fill waits. At four beams each window has its own ``M``
+and its own bit of ``i_trig_pending``, the bit that also lifts its fill limit.
 
 The interface completes a resynchronization run only after a timeout fill
 since the run began. We count a deadline of ``E`` that passes since the run
@@ -438,13 +447,19 @@ the compare nor up to its decision. The stage then subtracts the low 16 bits
 of ``s`` from it and compares them with those of ``E`` side by side, and
 compares the upper 32 bits of ``s`` with those of ``E`` or of ``E - 1``, taken
 from the all-zeros flags. ``R`` is at most 8,191, so 16 bits hold every run.
+The reach of a restart is found beside it in the same way, from ``E - 1 -
+M`` registered in every cycle, and shares the compare of the upper 32 bits.
+The stage also registers the low 16 bits of ``E - 1 - s``, so a restart only
+selects a registered value into ``M``, and the decision path gains an AND
+term and that multiplexer.
 
 Synthesis of ``igz_prx`` at ``NCHAN = 256`` against the slow-corner library,
 with ideal clocks and before repair, met the 10.4 ns clock with 0.07 ns of
 slack and no failing endpoint before the window was split into its present
 modules, and this unit run was not repeated after the split, which kept every
 register. The worst path ran from the release queue read pointer through the
-head fill count to ``slot_fills_r``. The unit has not been placed on its own.
+head fill count to ``slot_fills_r``. The unit run was not repeated after ``M``
+was added either. The unit has not been placed on its own.
 The whole packet top is timed by ``make synth VARIANT=pkt``.
 
 Verification
@@ -466,9 +481,17 @@ hold timeout, loss of the first packets after reset, reset in mid-traffic,
 a pause of the source with its numbering unchanged, a slide set off by an
 early packet with ``FE_TIMEOUT`` below ``FE_PERIOD``, a late packet while
 periods are owed, a stray and a duplicate of a held number just before a
-deadline, and 200 random packets with and without the timeout. The four-beam
-bench (``dv/unit/prx_beams``) runs a pause and an early slide in two beams
-while the other two stay in step.
+deadline, a stale copy of a filled number that arrives twice, a duplicate of
+a number sent as data just before the deadline of a lost ``E``, late packets
+while ``i_trig_pending`` is high and the first one after it falls, and 200
+random packets with and without the timeout. The four-beam bench
+(``dv/unit/prx_beams``) runs a pause and an early slide in two beams while
+the other two stay in step. A second timed phase gives each beam one of the
+restart rules at the same time: the stale copy in beam 0, the duplicate of a
+sent number in beam 1, and a pause in beams 2 and 3 with the pending trigger
+high in beam 2 alone. The counts of late packets and fills that these
+directed phases expect are worked out from the interface rules in the
+testbench.
 
 The invariants of the window are concurrent assertions in the RTL, written as
 one expression each so that the proof takes the same text. Each stands in the
@@ -480,17 +503,21 @@ leave the output in order, that a fill never takes the number of a held
 packet, that a value registered a cycle late is never read while stale, and
 that every valid packet is either taken or counted under exactly
 one drop cause (``FE_LATE``, ``FE_STRAY`` or ``PKT_FULL``). Further ones
-state that the staged late reach agrees with a plain subtraction, that only a
-late packet below ``E`` restarts the deadline and then only the last interval
-of its chain, that a stray or a duplicate of a held number moves no deadline,
-and that a packet sent as data leaves the fill run at zero. ``make formal``
+state that the staged late reach and restart reach agree with a plain
+subtraction, that a late packet restarts the deadline only when ``1 <= E - s
+<= M``, only the last interval of its chain and never while
+``i_trig_pending`` is high, that a restart leaves ``M`` at ``E - 1 - s`` and
+any other late packet leaves the deadline and ``M`` unchanged, that ``M``
+never exceeds ``R``, that a stray or a duplicate of a held number moves no
+deadline, and that a packet sent as data leaves the fill run at zero. ``make formal``
 proves them for all time with SymbiYosys, by k-induction of depth 3, at a
 window of 2 and of 4 with twice as many slots, ``GAP_LIMIT`` equal to the
 window, ``NCHAN = 16`` and 6- and 7-bit sequence numbers. The proof drives
 the parser side with every legal sequence from reset, valid packets at least
 ``max(GAP_LIMIT + 1, WINDOW)`` cycles apart, and any settings with
-``FE_PERIOD`` and ``FE_TIMEOUT`` below 8. At these widths the late reach is
-cut to 15 and 31 numbers below ``E``, so that it stays clear of the window.
+``FE_PERIOD`` and ``FE_TIMEOUT`` below 8. At these widths the late reach and
+the restart reach are cut to 15 and 31 numbers below ``E``, so that they stay
+clear of the window.
 It leaves out reset after the first cycle and the payload data, which the RAM
 is cut out for. The window-4 task
 took 10.5 minutes of process time, 40 minutes on a loaded machine.
