@@ -688,8 +688,9 @@ module tb_prx_beams;
     // two below E and restarts nothing, so n + 12 is filled too. n + 11 is
     // lost, n + 12 restarts, and n + 13 on arrive as E.
     // Beam 1 delays n + 10 past its deadline and sends a copy of n + 9, which
-    // was sent as data, just before it. The copy restarts nothing, so n + 10
-    // is filled on time, and the delayed n + 10 restarts the deadline.
+    // was sent as data, just before that deadline. The copy restarts nothing,
+    // so n + 10 is filled on time, and the delayed n + 10 restarts the
+    // deadline.
     // Beams 2 and 3 pause after n + 5, so n + 6 to n + 8 are filled, and their
     // sources resume with n + 6 two periods behind. Beam 2 has its pending
     // trigger high until just before its source's n + 8. Its n + 6 and n + 7
