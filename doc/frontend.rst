@@ -520,7 +520,7 @@ the restart reach are cut to 15 and 31 numbers below ``E``, so that they stay
 clear of the window.
 It leaves out reset after the first cycle and the payload data, which the RAM
 is cut out for. The window-4 task
-took 10.5 minutes of process time, 40 minutes on a loaded machine.
+took 15 minutes of process time once ``M`` was added, 10.5 minutes before.
 
 Normalizer
 ----------
