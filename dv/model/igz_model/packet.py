@@ -28,7 +28,7 @@ LATE_SPAN = 8
 # A valid packet whose last beat comes up to this many cycles after a fill's
 # deadline is handled before the fill
 FILL_WAIT = 2
-LATE_REACH_MAX = 8191  # R saturates
+LATE_REACH_MAX = 8191  # R and M saturate
 
 # Cycles from the one in which a write of FE_PERIOD takes effect to the first
 # interval of the period alone that uses it, and to the start of the interval
@@ -309,7 +309,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
         self.deadlines = []  # cycles of the deadlines reached, fill made or not
         self.cluster_decisions = []  # deadlines at which only an unfired cluster allows a fill
-        self.restart_reach = 0  # M, the numbers at the top of the fill run not yet restarted
+        self.restart_reach = 0  # M, the filled numbers just below E not yet restarted
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -390,8 +390,8 @@ class PacketFrontEnd(StreamFrontEnd):
         gap_max = min(GAP_FILL_LIMIT, self.cfg.gap_fill_max)
         # The late span reaches back over every timeout fill since the last
         # data sent (R). A late packet restarts the last interval of E once
-        # per number of the run, in ascending order, and never while a
-        # cluster waits to fire.
+        # per filled number above the last restart (M), in ascending order,
+        # and never while a cluster waits to fire.
         late = 1 <= behind <= max(LATE_SPAN, min(self.watchdog_fills, LATE_REACH_MAX))
         if late or seq in self.held:
             self._clear_run()
@@ -468,7 +468,9 @@ class PacketFrontEnd(StreamFrontEnd):
     def _send_next(self, cycle, fill_counter=None, resync=False):
         """Send E, as data if held and otherwise as a fill counted in fill_counter.
 
-        The caller sets the deadline of the new E with _start.
+        Every number sent moves M in the order of sending, whatever the
+        decision that sends it. The caller sets the deadline of the new E
+        with _start.
         """
         number = self.expected
         self.expected = (number + 1) & COUNT_MASK
@@ -476,6 +478,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots.sent(cycle, held is not None, self._service())
         if held is None:
             self.counters.add(fill_counter)
+            self.restart_reach = min(self.restart_reach + 1, LATE_REACH_MAX)
             return Spectrum(
                 count=number,
                 powers=np.zeros(self.nchan, dtype=np.uint8),
@@ -550,7 +553,6 @@ class PacketFrontEnd(StreamFrontEnd):
             return None
         self.now = cycle
         self.watchdog_fills += 1
-        self.restart_reach = min(self.restart_reach + 1, LATE_REACH_MAX)
         out = [self._send_next(cycle, "FE_TIMEOUT_FILL")]
         along = self._drain(cycle)
         self._start(cycle, self.cfg.period, len(along))

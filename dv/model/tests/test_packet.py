@@ -483,42 +483,68 @@ def test_a_duplicate_of_a_held_number_and_a_stray_move_no_deadline():
     assert counters["FE_LATE"] == 1 and counters["FE_STRAY"] == 1
 
 
-# A slide sends gap fills, which are not in the fill run, so the source's
-# numbers behind it restart nothing until timeout fills have made the run.
-# Early 8: 12 is slid out, 13 is filled at 1950 and restarts once late.
-# Early 10: 12 .. 14 are slid out, 15 .. 17 are filled at 1950, 2350 and 2750,
-# and 15 .. 17 restart as they come, when E - s has fallen to M.
-@pytest.mark.parametrize(
-    "early,timeout_fills",
-    [(8, {13: 1950}), (10, {15: 1950, 16: 2350, 17: 2750})],
-)
-def test_a_slide_from_one_early_packet_costs_its_slide_and_as_many_timeout_fills(early, timeout_fills):
+# A slide fills 12 and up and sets M to their count, so the source's numbers
+# restart the deadline as they come late, each at E - s = M, and the first
+# number left in the window arrives on time.
+@pytest.mark.parametrize("early", [8, 10])
+def test_a_slide_from_one_early_packet_loses_only_the_numbers_it_fills(early):
     fe, counters = front_end(gap_fill_max=8, period=400, timeout=100)
     assert arrive(fe, 0, 10, 1000)[1] == [(10, False, False)]
     assert arrive(fe, 1, 11, 1400)[1] == [(11, False, False)]
     slid = arrive(fe, 2, 12 + early, 1450)[1]
     assert slid == [(12 + k, True, False) for k in range(early - 7)]
-    assert fe.next_deadline() == 1450 + 500
-    lost = set(range(12, 12 + early - 7)) | set(timeout_fills)
+    assert fe.next_deadline() == 1450 + 500 and fe.restart_reach == early - 7
     ordinal = 3
-    made = []
     for number in range(12, 40):
         if number == 12 + early:
             continue
-        fe_fills = []
-        while fe.next_deadline() is not None and fe.next_deadline() < 1000 + 400 * (number - 10):
-            fill = fe.watchdog_fill(None)
-            fe_fills += [(s.count, s.cycle) for s in fill if s.timeout_fill]
-        made += fe_fills
-        out = sent(fe.receive(frame(ordinal, number, 1000 + 400 * (number - 10))))
+        end = 1000 + 400 * (number - 10)
+        fills, out = arrive(fe, ordinal, number, end)
         ordinal += 1
-        if number in lost:
+        assert fills == []
+        if number < 12 + early - 7:
             assert out == []
+            assert fe.next_deadline() == end + 500 and fe.restart_reach == 12 + early - 8 - number
         else:
             assert [count for count, _, _ in out if count != 12 + early] == [number]
-    assert made == sorted(timeout_fills.items())
-    assert counters["FE_TIMEOUT_FILL"] == early - 7 and counters["FE_GAP_FILL"] == early - 7
-    assert counters["FE_LATE"] == 2 * (early - 7) and counters["FE_SPECTRA"] == 30 - 2 * (early - 7)
+    assert counters["FE_TIMEOUT_FILL"] == 0 and counters["FE_GAP_FILL"] == early - 7
+    assert counters["FE_LATE"] == early - 7 and counters["FE_SPECTRA"] == 30 - (early - 7)
+
+
+def test_a_slide_that_sends_fill_data_fill_leaves_one_number_to_restart():
+    # 13 is held, so the slide by 22 sends 12 as a fill, 13 as data and 14
+    # as a fill. Only 14 is above the data, so 12 is late but restarts
+    # nothing, 14 restarts once and the copy of 13 moves no deadline.
+    fe, counters = front_end(gap_fill_max=8, period=400, timeout=100)
+    arrive(fe, 0, 10, 1000)
+    arrive(fe, 1, 11, 1400)
+    assert arrive(fe, 2, 13, 1420) == ([], [])
+    assert arrive(fe, 3, 22, 1450) == ([], [(12, True, False), (13, False, False), (14, True, False)])
+    assert fe.next_deadline() == 1950 and fe.restart_reach == 1 and fe.watchdog_fills == 0
+    assert arrive(fe, 4, 12, 1800) == ([], [])
+    assert fe.next_deadline() == 1950 and fe.restart_reach == 1
+    assert arrive(fe, 5, 14, 1850) == ([], [])
+    assert fe.next_deadline() == 1850 + 500 and fe.restart_reach == 0
+    assert arrive(fe, 6, 13, 1900) == ([], [])
+    assert fe.next_deadline() == 1850 + 500
+    assert counters["FE_LATE"] == 3 and counters["FE_GAP_FILL"] == 2 and counters["FE_TIMEOUT_FILL"] == 0
+
+
+def test_the_fills_of_a_slide_add_to_a_run_of_timeout_fills():
+    # 11 is filled at 1500 (R = M = 1). The slide by 20 fills 12, so M is 2
+    # while R stays 1, and 11 and 12 then restart in turn.
+    fe, counters = front_end(gap_fill_max=8, period=400, timeout=100)
+    arrive(fe, 0, 10, 1000)
+    assert arrive(fe, 1, 20, 1600) == ([(11, True, False)], [(12, True, False)])
+    assert fe.next_deadline() == 1600 + 500
+    assert fe.restart_reach == 2 and fe.watchdog_fills == 1
+    assert arrive(fe, 2, 11, 1700) == ([], [])
+    assert fe.next_deadline() == 1700 + 500 and fe.restart_reach == 1
+    assert arrive(fe, 3, 12, 1800) == ([], [])
+    assert fe.next_deadline() == 1800 + 500 and fe.restart_reach == 0
+    assert arrive(fe, 4, 13, 1900) == ([], [(13, False, False)])
+    assert fe.restart_reach == 0 and fe.watchdog_fills == 0
+    assert counters["FE_LATE"] == 2 and counters["FE_GAP_FILL"] == 1 and counters["FE_TIMEOUT_FILL"] == 1
 
 
 def test_late_packets_after_the_stop_restart_no_fill():
