@@ -333,6 +333,11 @@ module igz_tb_scoreboard
            want.ord,
            want.bound
            ));
+
+    // Margin to the bound, from which the latency in periods is read off
+    if (want.ord < spectrum_end_cycle.size())
+      $display("%strigger %0d at cycle %0d, %0d cycles before its bound", beam_name(beam), index,
+               cycle, spectrum_end_cycle[want.ord] + want.bound - cycle);
   endfunction
 
   // Tier of a planned tier, positions in order
