@@ -501,7 +501,7 @@ dropped as late, and a second pulse in them is lost.
 Whether a cluster waits is read in the cycle of the packet's decision. A
 cluster opens or fires at the end of a sweep, so the outcome is free for a
 late packet whose decision comes after the last spectrum of that sweep's batch
-has arrived and before 64 cycles after the sweep has ended. Such a packet may
+has arrived and before 256 cycles after the sweep has ended. Such a packet may
 restart the interval or not. The same holds for a late, duplicate or stray
 spectrum at the stream input.
 
