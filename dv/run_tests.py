@@ -2,12 +2,14 @@
 """Runs the test list under the simulator and prints one line per test and a total."""
 
 import argparse
+import collections
 import concurrent.futures
 import json
 import os
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -16,6 +18,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent / "tests"))
 
 from random_four_beam import random_case  # noqa: E402
 from random_tiers import random_tier_case  # noqa: E402
+
+# Bytes kept from each end of a test's output, 0 for all of it
+LOG_LIMIT = 16 << 20
 
 # Run by name only: the constrained-random case drawn from the run's own seed
 RANDOM_TEST = "top_random"
@@ -74,18 +79,79 @@ def read_tests(path):
 
 def run(cmd, log, timeout, seed, note=""):
     start = time.monotonic()
-    with open(log, "w") as out:
-        out.write(f"seed {seed}\n" + note)
-        out.write("$ " + " ".join(shlex.quote(word) for word in cmd) + "\n")
+    with open(log, "wb") as out:
+        out.write((f"seed {seed}\n" + note).encode())
+        out.write(("$ " + " ".join(shlex.quote(word) for word in cmd) + "\n").encode())
         out.flush()
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+        timed_out = False
+        if not LOG_LIMIT:
+            try:
+                proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                      timeout=timeout)
+                code = proc.returncode
+            except subprocess.TimeoutExpired:
+                timed_out = True
+        else:
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT)
+            copier = threading.Thread(target=copy_ends, args=(proc.stdout, out, LOG_LIMIT))
+            copier.start()
+            try:
+                code = proc.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                proc.kill()
+                proc.wait()
+                timed_out = True
+            copier.join()
+            proc.stdout.close()
+        if timed_out:
             code = -1
+            out.write(f"\nwall-clock limit of {timeout} s reached\n".encode())
     return code, time.monotonic() - start
+
+
+# A failing bench can print an assertion message every cycle, gigabytes in a
+# minute. Only the first and the last `limit` bytes of its output are kept,
+# and the PASS and FAIL lines of the part left out are written in its place,
+# so that the log gives the same verdict as the whole output.
+def copy_ends(stream, out, limit):
+    head = 0
+    tail = collections.deque()
+    tail_size = 0
+    left_out = 0
+    verdicts = []
+    line_start = True
+    while True:
+        piece = stream.readline(1 << 20)
+        if not piece:
+            break
+        starts = line_start
+        whole_line = starts and (piece.endswith(b"\n") or len(piece) < 1 << 20)
+        line_start = piece.endswith(b"\n")
+        if not tail and head + len(piece) <= limit:
+            out.write(piece)
+            head += len(piece)
+            continue
+        tail.append((piece, starts, whole_line))
+        tail_size += len(piece)
+        while tail_size > limit:
+            old, _, old_whole = tail.popleft()
+            tail_size -= len(old)
+            left_out += len(old)
+            if not old_whole or not (b"PASS" in old or b"FAIL" in old):
+                continue
+            word = old.decode(errors="replace").strip()
+            if word in ("PASS", "FAIL") and word not in verdicts:
+                verdicts.append(word)
+    if left_out:
+        out.write(f"\n[{left_out} bytes of output left out here; "
+                  f"their verdict lines follow]\n".encode())
+        out.write("".join(word + "\n" for word in verdicts).encode())
+
+        # The end of a cut line is left out too, so that it cannot read as a line of its own
+        while tail and not tail[0][1]:
+            tail.popleft()
+    out.writelines(piece for piece, _, _ in tail)
 
 
 def passed(code, log):
@@ -212,7 +278,7 @@ def run_test(name, kind, variant, target, args, out_dir):
 
 
 def main():
-    global ROOT
+    global ROOT, LOG_LIMIT
     home = ROOT
     parser = argparse.ArgumentParser()
     parser.add_argument("--beams", type=int, default=1, choices=sorted(LISTS),
@@ -234,8 +300,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--root", default=str(ROOT), help="tree whose rtl/ is simulated")
+    parser.add_argument("--log-limit", type=int, default=LOG_LIMIT,
+                        help="bytes kept from each end of a test's output, 0 for all of it")
     args = parser.parse_args()
     ROOT = Path(args.root).resolve()
+    LOG_LIMIT = max(0, args.log_limit)
 
     if args.beams > 1 and args.tiers > 1:
         print("a build has either four beams or four tiers, not both")
