@@ -19,6 +19,10 @@ HERE = Path(__file__).resolve().parent
 BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
 TIME_OUT = re.compile(r"^wall-clock limit of \d+ s reached$", re.M)
 
+# Bytes kept from each end of a test's output. The runner keeps the verdict
+# lines of the rest, and this is more than read_ends reads.
+LOG_LIMIT = 4 << 20
+
 
 def read_rows():
     rows = []
@@ -100,7 +104,7 @@ def run_row(row, args):
         build = ["--beams", "1"]
     cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "--root", str(work), "--sim", args.sim,
            "--random-start", args.random_start, *build, "--test", row["test"], "--jobs", "1",
-           "--known", "/dev/null", "--out", str(work / "tests")]
+           "--known", "/dev/null", "--out", str(work / "tests"), "--log-limit", str(LOG_LIMIT)]
     proc = subprocess.run(cmd, capture_output=True, text=True)
     log = work / "tests" / f"{row['test']}.log"
     text = read_ends(log) if log.exists() else ""
@@ -110,6 +114,11 @@ def run_row(row, args):
         return row, "build error"
     if TIME_OUT.search(text):
         return row, "time-out"
+
+    # A killed fault keeps its test log alone
+    shutil.rmtree(work / "rtl", ignore_errors=True)
+    (work / "dv").unlink(missing_ok=True)
+    shutil.rmtree(work / "tests" / "cases", ignore_errors=True)
     return row, "killed"
 
 
