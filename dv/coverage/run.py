@@ -268,7 +268,25 @@ def build_one(build, out_dir, jobs, timeout):
     build.ok = code == 0 and (build.dir / f"V{build.top}").exists()
     if not build.ok:
         build.error = first_error(log)
+
+    # Only the binary is needed from here on. The generated C++, the objects and
+    # the precompiled headers take about 300 MB a build, and a failed build can
+    # be repeated from the command at the top of its log.
+    if build.ok:
+        remove_except(build.dir, build.dir / f"V{build.top}")
+    else:
+        shutil.rmtree(build.dir, ignore_errors=True)
     return build
+
+
+def remove_except(folder, keep):
+    for path in folder.iterdir():
+        if path == keep:
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
 
 
 def run_one(run, out_dir, seed, timeout):
@@ -337,6 +355,10 @@ def run_one(run, out_dir, seed, timeout):
         run.error = first_error(log)
     if dat.exists():
         run.dat = dat
+
+    # A passing case needs its bundle no more, and a failing one keeps it
+    if run.state == "PASS" and run.case is not None:
+        shutil.rmtree(bundle, ignore_errors=True)
     return run
 
 
@@ -663,6 +685,7 @@ def main():
     users = {}
     for run in runs:
         users.setdefault(run.build.name, []).append(run)
+    left = {name: len(build_runs) for name, build_runs in users.items()}
     pool = Pool(max(1, args.jobs), max(1, args.jobs // 2))
     print_lock = threading.Lock()
 
@@ -673,6 +696,13 @@ def main():
         with print_lock:
             print(f"{run.state:12s} {run.name:24s} {run.seconds:7.1f} s   "
                   f"{out_dir / 'logs' / (run.name + '.log')}", flush=True)
+            left[run.build.name] -= 1
+            last = left[run.build.name] == 0
+
+        # A binary is kept only while it has rows to run or to repeat by hand
+        if last and run.build.dir and all(other.state == "PASS"
+                                          for other in users[run.build.name]):
+            shutil.rmtree(run.build.dir, ignore_errors=True)
 
     def finish_build(build):
         build_one(build, out_dir, min(2, max(1, args.jobs)), args.build_timeout)
