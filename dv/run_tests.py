@@ -120,38 +120,60 @@ def copy_ends(stream, out, limit):
     tail_size = 0
     left_out = 0
     verdicts = []
-    line_start = True
-    while True:
-        piece = stream.readline(1 << 20)
-        if not piece:
-            break
-        starts = line_start
-        whole_line = starts and (piece.endswith(b"\n") or len(piece) < 1 << 20)
-        line_start = piece.endswith(b"\n")
-        if not tail and head + len(piece) <= limit:
-            out.write(piece)
-            head += len(piece)
+    for block, continued in line_blocks(stream):
+        if not tail and head + len(block) <= limit:
+            out.write(block)
+            head += len(block)
             continue
-        tail.append((piece, starts, whole_line))
-        tail_size += len(piece)
-        while tail_size > limit:
-            old, _, old_whole = tail.popleft()
+        tail.append((block, continued))
+        tail_size += len(block)
+        while tail_size - len(tail[0][0]) >= limit:
+            old, old_continued = tail.popleft()
             tail_size -= len(old)
             left_out += len(old)
-            if not old_whole or not (b"PASS" in old or b"FAIL" in old):
-                continue
-            word = old.decode(errors="replace").strip()
-            if word in ("PASS", "FAIL") and word not in verdicts:
-                verdicts.append(word)
+            if b"PASS" in old or b"FAIL" in old:
+                lines = old.decode(errors="replace").splitlines()
+                for line in lines[1:] if old_continued else lines:
+                    if line.strip() in ("PASS", "FAIL") and line.strip() not in verdicts:
+                        verdicts.append(line.strip())
     if left_out:
         out.write(f"\n[{left_out} bytes of output left out here; "
                   f"their verdict lines follow]\n".encode())
         out.write("".join(word + "\n" for word in verdicts).encode())
 
         # The end of a cut line is left out too, so that it cannot read as a line of its own
-        while tail and not tail[0][1]:
-            tail.popleft()
-    out.writelines(piece for piece, _, _ in tail)
+        while tail and tail[0][1]:
+            block = tail.popleft()[0]
+            rest = block[block.find(b"\n") + 1:] if b"\n" in block else b""
+            if rest:
+                tail.appendleft((rest, False))
+    out.writelines(block for block, _ in tail)
+
+
+# Output in blocks of whole lines. A line longer than LONG_LINE is cut, and the
+# block after a cut is marked as continuing a line.
+LONG_LINE = 64 << 20
+
+
+def line_blocks(stream):
+    carry = b""
+    continued = False
+    while True:
+        chunk = stream.read1(1 << 20)
+        if not chunk:
+            if carry:
+                yield carry, continued
+            return
+        carry += chunk
+        end = carry.rfind(b"\n") + 1
+        if end:
+            yield carry[:end], continued
+            carry = carry[end:]
+            continued = False
+        elif len(carry) > LONG_LINE:
+            yield carry, continued
+            carry = b""
+            continued = True
 
 
 def passed(code, log):
