@@ -188,7 +188,8 @@ def test_a_restart_decided_while_the_clusterer_changes_is_flagged(tmp_path):
 def test_an_uncertain_restart_is_flagged_only_when_the_other_decision_changes_the_outcome(tmp_path):
     # In both cases late spectra come while the pulse's cluster is made. In
     # deadline_miss each one is filled whichever way the restart goes, and
-    # in deadline_straddle the other decision changes what is accepted.
+    # in deadline_straddle with its pulse in slot 250, among the late
+    # spectra, the other decision changes what is accepted.
     miss, _ = generate(json.loads((CASES / "deadline_miss.json").read_text()), tmp_path / "miss")
     uncertain = miss.uncertain_restarts(
         miss.result.front_end,
@@ -199,5 +200,7 @@ def test_an_uncertain_restart_is_flagged_only_when_the_other_decision_changes_th
     flipped = miss.run_model(miss.drain, miss.stall, flips={0: uncertain})
     assert miss.model_outcome(flipped) == miss.model_outcome(miss.result)
 
-    straddle, _ = generate(json.loads((CASES / "deadline_straddle.json").read_text()), tmp_path / "straddle")
+    case = json.loads((CASES / "deadline_straddle.json").read_text())
+    case["pulses"][0]["at"] = 250
+    straddle, _ = generate(case, tmp_path / "straddle")
     assert any("depends on when the clusterer changes" in warning for warning in straddle.warnings)
