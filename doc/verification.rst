@@ -79,6 +79,21 @@ testbench failure on one of these points is first checked against the note.
   cluster. The model evaluates this with every spectrum already processed,
   while the clusterer lags by up to one sweep. The cases keep every cluster
   fired well before the watchdog reaches its fill limit.
+* A late, duplicate or stray spectrum restarts the stream watchdog, and a
+  late packet within the restart reach ``M`` restarts the hold deadline, only
+  while no cluster of its beam waits to fire. The model's clusterer changes
+  in the cycle in which the last spectrum of a batch is sent, the RTL's by
+  the end of that batch's sweep, and the interface leaves the outcome free in
+  between. The model records every arrival whose restart the clusterer alone
+  decides, with the earlier of the two deadlines it could leave. For an
+  arrival from the last spectrum of such a batch to 64 cycles after the
+  model's sweep end, the generator runs the model again with the other
+  decision, unless the front end sends data before that earlier deadline.
+  It refuses the case when the counters, the spectra passed to the search or
+  the number of records then differ. At four beams this is done for every
+  checked beam against its own clusterer. The window is shorter than the
+  free span of the interface, and the RTL's cluster was seen to fire after
+  it (``restart_cluster_margin`` in ``dv/tests/known_issues.txt``).
 * A register access of ``ORD`` takes no cycles in the model's time line.
 
 Running it
@@ -95,7 +110,8 @@ Running it
 
 With several cases, ``gen`` writes one bundle folder per case under the
 output folder. It prints one line per case and exits non-zero when the model
-predicts a trigger later than its bound.
+predicts a trigger later than its bound or refuses the case, for example by
+the restart rule above.
 
 Case descriptions
 -----------------
@@ -701,6 +717,14 @@ variant. A test that fails stays in the list and is entered in
 ``dv/tests/known_issues.txt`` with a reason. It still runs, and its failure
 is reported without failing the run.
 
+A failing bench can print an assertion message in every cycle, so
+``dv/run_tests.py`` keeps only the first and the last 16 MB of a test's
+output in its log (``--log-limit``, in bytes, where 0 keeps the whole
+output). In place of the part left out it writes the number of bytes left
+out and the ``PASS`` and ``FAIL`` lines that part held, so the log gives the
+verdict of the whole output. The output is copied in blocks of whole lines,
+which keeps the copy from slowing the simulator.
+
 Case replay
 ~~~~~~~~~~~
 
@@ -726,6 +750,9 @@ We check:
 * ready outputs low from the second reset cycle on and in the first cycle
   after reset, the other outputs low from the second reset cycle, and no
   unknown control output out of reset.
+
+For every checked trigger the scoreboard prints how many cycles before its
+bound it came, from which the latency in periods can be read.
 
 A case ends after ``drain`` cycles past its last beat. The watchdog stops the
 run at twice the cycles of the input, drain and stall plus 20,000, or at
@@ -804,11 +831,15 @@ These come after every other draw, so the rest of a seed's case is kept.
 The cases of seeds 3 and 4 gained a pause and an early packet in beam 3 when
 they were added. Seeds 5 to 40 were run once each with these draws (10
 paused beams, 5 early packets). All passed with their first draw except
-seeds 25 and 32, which fail also without the new draws and the new rule (see
-``random4_step_switch`` in ``dv/tests/known_issues.txt``). A beam with a
-stepping source is left unchecked. When the
-model refuses a draw that would bring a checked beam near a slot drop, the
-next attempt of the same seed is drawn, and the log names the attempt used.
+seeds 25 and 32, which failed also without the new draws and the new rule.
+Both had a stepping source in an unchecked beam and a plan switch, and
+records of clean beams after the switch differed from the model. They are
+kept as the rows ``fb_pkt_random_s25`` and ``fb_pkt_random_s32``, which
+were taken off the known issues once the model followed packet slot use
+through norm and the sweeps and refused a plan switch near a slot drop of an
+unchecked beam (see *Four-beam cases*). A beam with a stepping source is
+left unchecked. When the model refuses a draw, the next attempt of the same
+seed is drawn, up to six, and the log names the attempt used.
 
 Tiered bench
 ~~~~~~~~~~~~
@@ -883,7 +914,11 @@ case rows of ``dv/tests/tests.txt`` (both variants, seed 1, released RTL).
 All passed except ``top_back_to_back``, whose bursts come at ten times the
 nominal rate. Its sweeps fall behind the input, and the target states its
 bound for input at the nominal rate, so the model gives that case a slack of
-its own. Its tiered row runs with ``+CLUSTER_CHECKS=0``.
+its own. Its tiered row runs with ``+CLUSTER_CHECKS=0``. In the single-beam
+list the rows ``top_pause_trig``, ``top_timeout_max``,
+``top_pkt_pause_trig``, ``top_pkt_timeout_max`` and
+``top_pkt_timeout_max8`` turn the checks on, because their cases test the
+trigger bound.
 
 ``make test TIERS=4 TEST=top_random SEED=n`` draws a tiered case from seed
 ``n`` with ``dv/tests/random_tiers.py``: two to four planned tiers of 16
@@ -963,7 +998,8 @@ Top-level tests of the stream variant
 -------------------------------------
 
 Every case runs at the test build (32 channels, 64 trials) with the watchdog
-on unless stated, and test ``top_<case>`` replays case ``<case>``. The
+on unless stated, and test ``top_<case>`` replays case ``<case>``. A case
+whose name starts with ``top_`` is replayed by the row of that name. The
 testbench compares records, trigger count and bounds, and the final counters
 of each bundle.
 
@@ -1101,6 +1137,22 @@ of each bundle.
      - ``DEAD``, ``STATUS.BLANK`` and the interrupt status read while two
        channels go dead, each ``DEAD`` read 45 slots or more from the marks
        the model gives at run seeds 1 to 20
+   * - ``top_pause_trig``
+     - ``DECIM`` 1 with ``FE_TIMEOUT`` equal to ``FE_PERIOD`` (400): the
+       source pauses right after the batch of a pulse whose cluster waits
+       two more batches (``W`` 5) and resumes with its own counters between
+       the fills. These late spectra restart nothing while the cluster
+       waits, so the fills keep the nominal pace and the trigger meets
+       ``W + 8``. A second pause of 1,600 cycles keeps the input clear of
+       the firing sweep, and the late spectra after it restart the watchdog
+       until the source reaches ``N``
+   * - ``top_timeout_max``
+     - ``FE_TIMEOUT`` at its limit of ``(DECIM + 1) x FE_PERIOD`` (800 at
+       ``DECIM`` 1) and one spectrum missing in the batch of each of three
+       pulses. Twice the source comes back 600 cycles late, so the watchdog
+       fills the spectrum at its deadline, and once the next spectrum comes
+       on time and gap-fills it. Every trigger within ``W + 8`` of the
+       nominal end of its batch
    * - ``random:1`` to ``random:4``
      - constrained-random cases, below
 
@@ -1122,6 +1174,16 @@ Other rows replay a case with bench options:
   stalled and records are held;
 * ``top_plan_limits``, ``top_coef_reset`` and ``top_rw_race``: the register
   tests above that run on their own.
+
+The stream watchdog's restart rule is also driven in the unit testbench of
+the stream front end (``dv/unit/srx``), phase ``pending restart``. Every beam
+stops for ten periods while its source sends a duplicate, two late and two
+stray spectra. Beams 0 and 2 have ``i_trig_pending`` high through the
+outage, and beams 0 and 1 get one accepted spectrum in it. The bench
+compares the cycle of every timeout fill with its reference and expects the
+outage fills of beam 2 to keep ``FE_PERIOD`` spacing, those of beam 0 to
+move only for the accepted spectrum, and those of beams 1 and 3 to follow
+the dropped spectra.
 
 Seeds
 ~~~~~
@@ -1242,12 +1304,13 @@ that breaks this rule is replaced by a new draw from the same seed, up to 20
 times, and the log names the draw that was kept. So is a draw that comes
 within four slots of ``PKT_FULL``, has a trigger miss its bound, or in which
 the watchdog reaches its fill limit before the last frame, because only an
-unfired cluster then decides whether it goes on (see *Reference model*). The
-source gaps of the testbench are left off, because arrivals that the model
-does not see would move against the deadlines. No counter is read in mid-case.
-The records, the trigger count and bounds, the register reads under traffic
-and the final counters are checked, and the testbench reset in mid-case
-replays the whole case as in the stream cases.
+unfired cluster then decides whether it goes on, or that the restart rule
+refuses (both in *Reference model*). The source gaps of the testbench are left
+off, because arrivals that the model does not see would move against the
+deadlines. No counter is read in mid-case. The records, the trigger count and
+bounds, the register reads under traffic and the final counters are checked,
+and the testbench reset in mid-case replays the whole case as in the stream
+cases.
 
 After the draws above, a case with the hold timeout on gets up to two pauses
 of the source longer than ``FE_TIMEOUT`` with the numbering kept, and any case
@@ -1275,7 +1338,8 @@ Top-level tests of the packet variant
 
 The packet variant replays the cases below through the frame source. Every
 case runs at the test build with the hold timeout on unless stated, and test
-``top_pkt_<case>`` replays case ``<case>``.
+``top_pkt_<case>`` replays case ``<case>``. A case whose name starts with
+``top_pkt_`` is replayed by the row of that name.
 
 .. list-table::
    :header-rows: 1
@@ -1337,6 +1401,43 @@ case runs at the test build with the hold timeout on unless stated, and test
      - packets 8 and 10 places early slide the window at ``FE_TIMEOUT`` 180
        under ``FE_PERIOD`` 400: the 1 and 3 numbers filled by the slides
        come late and restart the deadline, and no timeout fill follows
+   * - ``top_pkt_stale_source``
+     - at the settings of ``pkt_early_slide``, the source stops and sends one
+       stale copy a period, four of the last number sent as data, then
+       twelve of the first number filled, then a new numbering. A copy of a
+       number sent as data restarts nothing, the first copy of the filled
+       number restarts the deadline once (``M`` 4) and later copies do not,
+       so the watchdog stops at its fill limit of 12 and the new numbering
+       resynchronizes on its second packet
+   * - ``top_pkt_dup_before_deadline``
+     - at the same settings, two numbers lost, each replaced by a copy of
+       the number before it, which was sent as data, ending 8 and 40 cycles
+       before the lost number's deadline. The copies restart nothing
+       (``M`` 0), so each fill is made at its deadline and the next packet is
+       taken on time
+   * - ``top_pkt_resume_loss``
+     - at the same settings, a pause of 780 cycles beyond the period, after
+       which the source resumes with its numbering and loses its second
+       packet. The first, late, restarts the deadline with ``M`` 2, so the
+       number after the lost one is filled before it arrives and comes late
+       too, the extra fill of ``pkt_restart_one_period`` in
+       ``dv/tests/known_issues.txt``
+   * - ``top_pkt_pause_trig``
+     - the packet form of ``top_pause_trig``. The late packets restart
+       nothing while the cluster waits, and after the second pause each
+       restarts the deadline once and puts it back in step
+   * - ``top_pkt_timeout_max``
+     - ``FE_TIMEOUT`` at its limit at ``DECIM`` 1, as in
+       ``top_timeout_max``, with the last packet of a pulse's batch held
+       (displaced by 2 and ending in the cycle of its deadline) in two
+       batches and lost in two others. Every trigger within ``W + 8`` of the
+       nominal end of its batch
+   * - ``top_pkt_timeout_max8``
+     - ``FE_TIMEOUT`` at its limit at ``DECIM`` 8 (1,080 with a period of
+       120). In the batches of three pulses a packet displaced by 7 across
+       the whole window is held, a lost packet is gap-filled by a slide,
+       and a lost packet is filled at its deadline while the packets behind
+       it, sent 240 cycles late, are held
    * - ``pkt_resync_count``
      - hold timeout off: a run of two does not complete ``RESYNC_RUN`` 3, a
        restart does by its count alone
@@ -1380,13 +1481,21 @@ case runs at the test build with the hold timeout on unless stated, and test
    * - ``pkt_reset_one_frame``
      - as ``pkt_reset_mid_frame`` with a reset of one cycle
 
+The stale-source, duplicate and resume cases read ``FE_TIMEOUT_FILL``, and
+some of them ``FE_LATE``, ``FE_STRAY`` and ``FE_RESYNC``, partway through
+the case, so the counts show when each fill was made and not only how many
+there were. Each read comes one frame after the frame whose outcome it
+shows.
+
 The stream cases without short or long spectra also run in this variant,
 as ``top_pkt_all_masked`` and so on, except ``back_to_back``,
 ``sk_boundary_burst`` and ``gapped_bursty``, whose bursts run ahead of the
 search far enough to use up the slots, ``arrival_restart``, which tests a
 rule of the stream watchdog, ``stalled_spectrum``, whose stall inside a
-spectrum has no frame form, and ``count_wrap``, ``long_spectra`` and the
-three ``deadline_*`` cases. More rows run packet cases with bench options:
+spectrum has no frame form, ``count_wrap``, ``long_spectra`` and the
+three ``deadline_*`` cases, and ``top_pause_trig`` and ``top_timeout_max``,
+which have packet cases of their own. More rows run packet cases with bench
+options:
 
 * ``top_pkt_regs``: the register tests on the packet top;
 * ``top_pkt_backpressure``: ``pkt_reorder_window`` with the sink ready in
@@ -1399,8 +1508,9 @@ three ``deadline_*`` cases. More rows run packet cases with bench options:
 * ``top_pkt_plan_limits``, ``top_pkt_coef_reset`` and ``top_pkt_rw_race``.
 
 The parser and the reorder window also have unit testbenches (``prx_parse``
-and ``prx_win``), which *Front end and normalization* describes in its
-section *Verification*.
+and ``prx_win``, and ``prx_beams`` at four beams), which *Front end and
+normalization* describes in its section *Verification*, together with
+their phases for the restart rules.
 
 Four-beam top-level tests
 -------------------------
@@ -1435,6 +1545,10 @@ the comparison only where the case lists it in ``unchecked_beams``.
        neighbouring trials (``max_delay`` 12), records bit-exact (FB-4)
    * - ``plan_switch``
      - DECIM 1 to 2 with beams at three batch phases and beam 3 idle
+   * - ``pkt_step_switch``
+     - a source stepping by 3 in beam 3, within the rate the search keeps up
+       with, whose batch boundary takes a switch from ``DECIM`` 3 to 8 while
+       beams 0 to 2 are inside a batch, every beam checked and bit-exact
    * - ``sink_stall_flood``
      - the sink stalled past overflow while beam 0 floods just under its
        storm limit, each beam's records kept or dropped as the model gives
@@ -1442,6 +1556,12 @@ the comparison only where the case lists it in ``unchecked_beams``.
    * - ``pkt_held_decim1``, ``pkt_held_decim8``
      - a pulse in beam 0 behind a held packet with all four beams in phase,
        so four sweeps queue, trigger within ``W + 8`` (FB-6)
+   * - ``pkt_timeout_max``
+     - ``FE_TIMEOUT`` at the one-beam limit at ``DECIM`` 1 (1,640 with a
+       period of 820), with beam 0's pulse batches ending in a held and in a
+       lost packet as in ``top_pkt_timeout_max``, and beams 1 to 3 phased so
+       that three sweeps queue ahead of beam 0's late batch. Beam 0's
+       triggers within ``W + 8`` of the nominal end of the batch
    * - ``rate_decim1``, ``rate_decim6``, ``rate_decim8``
      - the fastest input rate of four beams at each DECIM, no spectrum lost
        (FB-2)
@@ -1460,6 +1580,12 @@ the comparison only where the case lists it in ``unchecked_beams``.
      - with ``FE_TIMEOUT`` under ``FE_PERIOD``, a packet of beam 1 sent ten
        positions early slides the window (3 gap fills, 3 late packets), and
        one sent three positions early is held (1 timeout fill, 1 late)
+   * - ``pkt_stale_source``, ``pkt_dup_before_deadline``
+     - ``top_pkt_stale_source`` in beam 3 and ``top_pkt_dup_before_deadline``
+       in beam 1, at the settings of the pause cases, with their counter
+       reads on the beam's own counters. In the first, the clusters of
+       beams 1 and 2 wait to fire while beam 3 restarts and while it reaches
+       its fill limit, which changes nothing for beam 3
    * - ``dead_beam``
      - a channel dead in beam 1 only, ``DEAD`` read through ``BEAM_SEL``
    * - ``rfi_one_beam``
@@ -1474,18 +1600,20 @@ the comparison only where the case lists it in ``unchecked_beams``.
        far apart with a 48-bit wrap in beam 2, gapped beats with a long gap
        and a burst
 
-The pause and early-packet cases give every beam's ``FE_SPECTRA``,
-``FE_LATE``, ``FE_TIMEOUT_FILL``, ``FE_GAP_FILL``, ``FE_STRAY``, ``FE_RESYNC``
-and ``FE_SLOT_DROP`` as exact ranges worked out from the interface's rules,
-so the model must agree with them before the RTL is compared. The clean beams
-lose nothing, and every beam's ``FE_TIMEOUT_FILL`` includes the 12 fills
-(``DECIM x (W + 8)``) that follow its last packet.
+The pause, early-packet, stale-source, duplicate and largest-timeout cases
+give every beam's ``FE_SPECTRA``, ``FE_LATE``, ``FE_TIMEOUT_FILL``,
+``FE_GAP_FILL``, ``FE_STRAY``, ``FE_RESYNC`` and ``FE_SLOT_DROP`` as exact
+ranges worked out from the interface's rules, so the model must agree with
+them before the RTL is compared. The clean beams lose nothing, and every
+beam's ``FE_TIMEOUT_FILL`` includes the ``DECIM x (W + 8)`` fills that
+follow its last packet.
 
 The rows ``fb_interleave_backpressure`` and ``fb_storm_backpressure`` add
 sink and AXI4-Lite backpressure, ``fb_reset_mid_case`` and
 ``fb_reset_one_cycle`` a reset in mid-traffic followed by an access in the
-first cycle after it, and ``fb_random_s1`` to ``fb_random_s4`` the
-four-beam draws of seeds 1 to 4.
+first cycle after it, ``fb_random_s1`` to ``fb_random_s4`` the four-beam
+draws of seeds 1 to 4, and ``fb_pkt_random_s25`` and ``fb_pkt_random_s32``
+the packet draws of seeds 25 and 32 (see *Four-beam bench*).
 
 Tiered top-level tests
 ----------------------
@@ -1735,6 +1863,15 @@ counters add up to the global ones, the drop of a payload beam id of 4 or
 more, the validation limits of four beams, every sweep upward, and the plan
 switch at the first batch boundary of any beam with a beam caught inside its
 batch.
+For the restart rules it checks that a late packet restarts the deadline
+only within ``M``, once per filled number and in ascending order, that the
+fills of a slide add to ``M`` and that ``M`` saturates, that stale copies of
+a filled number restart once and the fills and the resynchronization still
+come, that a duplicate of a number sent as data never delays the fill of a
+lost ``E``, that neither a late packet nor a late spectrum restarts while a
+cluster waits and the first one after the firing does, that each beam's
+restarts follow its own clusterer, and that the generator flags an
+uncertain restart only when the other decision changes the outcome.
 
 Invariants
 ----------
@@ -1992,6 +2129,14 @@ the simulator, including the top-level tests that the faults name.
 ``make test`` without ``KINDS`` runs the whole list under the simulator, as
 before.
 
+``.ci/run`` starts the steps in the background and waits for their
+processes alone. While they run it samples the disk use of ``build/`` and
+the free space of its file system every 30 seconds, and at the end it prints
+the largest use and the least free space it saw. These figures are reported
+only and fail no step. The limits on test logs and the removal of build
+files are given in *Running the tests*, *Line and branch coverage* and
+*Planted faults*.
+
 The simulator's tiered step runs the whole tiered list, which now has 99
 rows over both tops. CI once ran only a sample of eight of them under the
 simulator. When the list had 62 rows, all of them passed under the simulator
@@ -2112,6 +2257,12 @@ most half of the workers. The run times of the last run, kept in
 ``build/coverage/times.txt``, order the next one, and a row that has not been
 timed gets a fixed guess by its kind.
 
+Once a build has compiled, only its binary is kept. A build that fails is
+removed whole, because its log starts with the command that repeats it.
+Once every row of a build has run and passed, its binary is removed too,
+and the case bundle of a passing row is removed when the row ends. A
+failing row keeps its bundle and its build's binary.
+
 The top-level builds start from a random state (``--x-assign unique``,
 ``--x-initial unique``, and ``+verilator+rand+reset+2`` with the run seed).
 Random register contents at time zero would send combinational logic down
@@ -2190,6 +2341,11 @@ only if it is proved equivalent to the design (``dv/mutants/proved.txt``,
 one or more eqy jobs per row under ``dv/mutants/proofs``, run by
 ``make mutant-proofs``) or waived with its reason in
 ``dv/mutants/waived.txt``. At most two rows may be waived.
+
+A fault can make its test print gigabytes of assertion messages, so the
+runner keeps 4 MB from each end of the test's log (``--log-limit`` of
+``dv/run_tests.py``). Once a fault is killed, its copy of the RTL and its
+case bundles are removed and only the test log is kept.
 
 Rows 37 to 48 were drawn in the files that the four-beam build added or
 changed, and their tests run at BEAMS = 4: the unit benches that instantiate
