@@ -86,14 +86,17 @@ testbench failure on one of these points is first checked against the note.
   the end of that batch's sweep, and the interface leaves the outcome free in
   between. The model records every arrival whose restart the clusterer alone
   decides, with the earlier of the two deadlines it could leave. For an
-  arrival from the last spectrum of such a batch to 64 cycles after the
-  model's sweep end, the generator runs the model again with the other
-  decision, unless the front end sends data before that earlier deadline.
-  It refuses the case when the counters, the spectra passed to the search or
-  the number of records then differ. At four beams this is done for every
-  checked beam against its own clusterer. The window is shorter than the
-  free span of the interface, and the RTL's cluster was seen to fire after
-  it (``restart_cluster_margin`` in ``dv/tests/known_issues.txt``).
+  arrival from the last spectrum of such a batch to 256 cycles after the
+  model's sweep end, the free span of the interface, the generator runs the
+  model again with the other decision, unless the front end sends data
+  before that earlier deadline. It refuses the case when the counters, the
+  spectra passed to the search or the number of records then differ. At four
+  beams this is done for every checked beam against its own clusterer. The
+  model takes the sweep to end 2 + 35 + 16 ``NDM_MAX`` cycles after that
+  spectrum (1,061 on the test build), and the RTL's trigger was seen 1,178
+  (stream) and 1,189 (packet) cycles after it, inside the window. A first
+  window of 64 cycles missed that, and every listed case was generated again
+  with the wider one and none was refused.
 * A register access of ``ORD`` takes no cycles in the model's time line.
 
 Running it

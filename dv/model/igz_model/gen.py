@@ -44,7 +44,7 @@ TIER_KEYS = ("tier_ndm", "tier_dm0", "tier_region")
 
 SWEEP_MARGIN = 4000  # cycles the bench waits beyond the last model activity
 SLOT_MARGIN = 12  # highest slot use a packet case may reach unless it expects PKT_FULL
-CLUSTER_MARGIN = 64  # cycles past the model's sweep end in which the DUT's clusterer may still change
+CLUSTER_MARGIN = 256  # cycles past the model's sweep end in which the outcome of a restart is free
 
 
 def mix_seed(case_seed, run_seed):
