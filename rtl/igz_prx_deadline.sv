@@ -24,11 +24,13 @@ module igz_prx_deadline
     input  logic     [ RUN_W-1:0] i_late_gap,      // E - 1 - s of that packet
     input  logic     [STEP_W-1:0] i_step,          // numbers that leave the window
     input  logic                  i_sent_data,     // a decision or fill sends a packet as data
+    input  logic                  i_slide,         // a slide decision
+    input  logic     [STEP_W-1:0] i_slide_fills,   // its fills after its last data, or all
     output logic                  o_timeout_on,    // FE_PERIOD nonzero
     output logic                  o_expired,       // the deadline of E has passed
     output logic                  o_fire,          // timeout fill for E
     output logic     [ RUN_W-1:0] o_run,           // timeout fills since the last packet sent
-    output logic     [ RUN_W-1:0] o_reach          // fills of the run not yet restarted (M)
+    output logic     [ RUN_W-1:0] o_reach          // fills just below E not yet restarted (M)
 );
 
   localparam int unsigned TIMER_W = HOLD_TIMER_W;
@@ -123,15 +125,31 @@ module igz_prx_deadline
   // ==========================================================================
   // RESTART REACH
   // ==========================================================================
-  // M counts as the fill run does and drops below each number that restarts,
-  // so every filled number restarts the deadline once at most
+  // M counts the fills that decisions send, timeout fills and the fills of a
+  // slide alike, restarts from the fills after the last data, and drops below
+  // each number that restarts, so every filled number restarts once at most.
+  // Both sums are formed from registers, off the decision path.
+  logic [RUN_W:0] reach_up_one;
+  logic [RUN_W:0] reach_up_slide;
+
+  assign reach_up_one   = {1'b0, reach_r} + 1'b1;
+  assign reach_up_slide = {1'b0, reach_r} + (RUN_W + 1)'(i_slide_fills);
+
   always_comb begin
     reach_nxt = reach_r;
-    if (i_sent_data) begin
+    if (i_slide) begin
+      if (i_sent_data) begin
+        reach_nxt = RUN_W'(i_slide_fills);
+      end else if (reach_up_slide[RUN_W]) begin
+        reach_nxt = '1;
+      end else begin
+        reach_nxt = reach_up_slide[RUN_W-1:0];
+      end
+    end else if (i_sent_data) begin
       reach_nxt = '0;
     end else if (fire) begin
-      if (reach_r != '1) begin
-        reach_nxt = reach_r + 1'b1;
+      if (!reach_up_one[RUN_W]) begin
+        reach_nxt = reach_up_one[RUN_W-1:0];
       end
     end else if (late_restart) begin
       reach_nxt = i_late_gap;
@@ -205,8 +223,8 @@ module igz_prx_deadline
        (owed_past_r != '0) ? (owed_r == owed_past_r - 1'b1) : ((timer_r == '0) && (owed_r == '0)))));
   a_no_restart_pending_fv :
   assert property (@(posedge i_clk) !i_rst_n || !(late_restart && i_trig_pending));
-  a_reach_in_run_fv :
-  assert property (@(posedge i_clk) !i_rst_n || (reach_r <= o_run));
+  a_slide_alone_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !i_slide || (i_rebase && !i_arrive && !fire));
 `endif
 
 endmodule

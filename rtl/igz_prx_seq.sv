@@ -362,6 +362,40 @@ module igz_prx_seq
   assign sent_data = restart || arrive || (advance && sends_held);
 
   // ==========================================================================
+  // FILLS OF A SLIDE
+  // ==========================================================================
+  // M takes the fills that a slide sends after its last data, or adds all of
+  // them when it sends no data. Formed from the window and the position alone,
+  // beside the rest of the decision.
+  logic [POS_W-1:0] slide_top;  // last window position that leaves
+  logic [POS_W-1:0] slide_last;  // last held position among those
+  logic slide_held_any;
+  logic slide_next_held;  // the first position kept is held and sent behind them
+  logic slide;
+  logic [STEP_W-1:0] slide_fills;
+
+  assign slide_top = st2_pos_r - POS_W'(WINDOW);
+
+  always_comb begin
+    slide_held_any  = 1'b0;
+    slide_last      = '0;
+    slide_next_held = 1'b0;
+    for (int unsigned j = 1; j < WINDOW; j++) begin
+      if (ahead_r[j] && (j + WINDOW <= 32'(st2_pos_r))) begin
+        slide_held_any = 1'b1;
+        slide_last = POS_W'(j);
+      end
+      if (ahead_r[j] && (j + WINDOW == 32'(st2_pos_r) + 1)) begin
+        slide_next_held = 1'b1;
+      end
+    end
+  end
+
+  assign slide = cls_slide && take;
+  assign slide_fills = slide_next_held ? '0 :
+      slide_held_any ? STEP_W'(slide_top - slide_last) : STEP_W'(slide_top) + 1'b1;
+
+  // ==========================================================================
   // SEQUENCE STATE
   // ==========================================================================
   line_idx_t place_idx;
@@ -408,6 +442,8 @@ module igz_prx_seq
       .i_late_gap    (RUN_W'(st2_gap_r)),
       .i_step        (step),
       .i_sent_data   (sent_data),
+      .i_slide       (slide),
+      .i_slide_fills (slide_fills),
       .o_timeout_on  (timeout_on),
       .o_expired     (expired),
       .o_fire        (fire),
@@ -759,6 +795,33 @@ module igz_prx_seq
                                            (st2_pos_r == diff[POS_W-1:0]))));
   end
 
+  // Fills just below E: those in the line above its last held entry, and
+  // when none is held there, also those drained since the last data. M
+  // equals their count until a late packet restarts and stays at most that.
+  logic [RUN_W-1:0] drain_fills_r;
+  logic [RUN_W-1:0] fills_below;
+  logic restarted_r;  // a late packet restarted since the last data sent
+
+  always_comb begin
+    int unsigned count;
+    logic data_seen;
+    line_idx_t idx;
+    count = 0;
+    data_seen = 1'b0;
+    for (int unsigned j = 0; j < LINE; j++) begin
+      idx = e_idx_r - line_idx_t'(j + 1);
+      if (j < 32'(pending)) begin
+        if (line_held_r[idx]) begin
+          data_seen = 1'b1;
+        end else if (!data_seen) begin
+          count++;
+        end
+      end
+    end
+    if (!data_seen) count += 32'(drain_fills_r);
+    fills_below = (count >= 2 ** RUN_W) ? '1 : RUN_W'(count);
+  end
+
   // The late reach and the restart reach stand ready when a packet reaches
   // the compare
   logic run_base_ok;
@@ -772,9 +835,21 @@ module igz_prx_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sent_data_r <= 1'b0;
+      sent_data_r   <= 1'b0;
+      drain_fills_r <= '0;
+      restarted_r   <= 1'b0;
     end else begin
       sent_data_r <= sent_data;
+      if (drain && drain_held) begin
+        drain_fills_r <= '0;
+      end else if (drain && (drain_fills_r != '1)) begin
+        drain_fills_r <= drain_fills_r + 1'b1;
+      end
+      if (sent_data) begin
+        restarted_r <= 1'b0;
+      end else if (u_deadline.late_restart) begin
+        restarted_r <= 1'b1;
+      end
     end
   end
 
@@ -853,6 +928,13 @@ module igz_prx_seq
       (cls_late && !cls_behind)) || !(arrive || rebase || cls_behind || fire || sent_data));
   a_run_cleared_fv :
   assert property (@(posedge i_clk) !i_rst_n || !sent_data_r || (fill_run == '0));
+  a_reach_bound_fv :
+  assert property (@(posedge i_clk) !i_rst_n || (restart_reach <= fills_below));
+  a_reach_exact_fv :
+  assert property (@(posedge i_clk) !i_rst_n || restarted_r || (restart_reach == fills_below));
+  a_slide_data_fv :
+  assert property (@(posedge i_clk) !i_rst_n || !slide ||
+      (sent_data == (slide_held_any || slide_next_held)));
   a_restart_in_reach_fv :
   assert property (@(posedge i_clk) !i_rst_n || !u_deadline.late_restart ||
       (cls_reach && (late_back != '0) && (64'(late_back) <= 64'(restart_reach))));
