@@ -145,7 +145,7 @@ module tb_prx_win;
   bit              m_run_fill;
   longint          m_due;  // due cycle of E
   int              m_wd_run;
-  int              m_reach;  // M, the fills of the run not yet restarted
+  int              m_reach;  // M, the filled numbers just below E not yet restarted
   longint          m_last_pkt;  // cycle of the last valid o_done
   longint          m_last_start;  // start of the last interval of the chain to the deadline
   bit              m_run_started;
@@ -202,14 +202,15 @@ module tb_prx_win;
     entry.resync = 1'b0;
     entry.tag = m_tag[0];
     exp_q.push_back(entry);
+    // Every number sent moves M in the order of sending
     if (data) begin
       m_count[EV_SPECTRA]++;
       m_wd_run = 0;
       m_reach  = 0;
-    end else if (timeout_fill) begin
-      m_count[EV_TIMEOUT_FILL]++;
     end else begin
-      m_count[EV_GAP_FILL]++;
+      if (m_reach < 8191) m_reach++;
+      if (timeout_fill) m_count[EV_TIMEOUT_FILL]++;
+      else m_count[EV_GAP_FILL]++;
     end
     m_due = m_due + longint'(fe_cfg.period);
     m_e   = seq_add(m_e, 1);
@@ -252,7 +253,7 @@ module tb_prx_win;
     end
     d = (s - m_e) & SEQ_MASK;
     back = (m_e - s) & SEQ_MASK;
-    // Below E by up to the window or the fill run: late. A number of the run
+    // Below E by up to the window or the fill run: late. A filled number
     // within M restarts the last interval of the chain as at an arrival as E,
     // unless a cluster waits to fire, and M then stops below it.
     if ((back >= 1) && ((back <= WINDOW) || (back <= longint'(m_wd_run)))) begin
@@ -425,7 +426,6 @@ module tb_prx_win;
       if (expired && (now - m_last_pkt > DECISION_DELAY) && m_may_fill()) begin
         m_send(now, 1'b0, 1'b1);
         if (m_wd_run < 8191) m_wd_run++;
-        if (m_reach < 8191) m_reach++;
         m_cascade(now);
         m_last_start = m_due + longint'(fe_cfg.timeout) - longint'(fe_cfg.period);
       end
@@ -958,13 +958,11 @@ module tb_prx_win;
 
     // EARLY PACKET SLIDE WITH FE_TIMEOUT BELOW FE_PERIOD
     // 6020 comes before 6010 and slides the window, so 6010 to 6012 are gap
-    // fills and E is 6013. Gap fills are not in the fill run, so the source's
-    // 6010 to 6012 are late and restart nothing, and 6013 to 6015 are
-    // timeout fills. The source's 6013 to 6015 then restart the deadline once
-    // each and 6016 on arrive as E. 6019 arrives with 6020 held, so the chain
-    // to 6021 has two intervals. The duplicate of 6018 comes in the first and
-    // the source's 6020 in the second, and neither restarts, as both were
-    // sent as data.
+    // fills, E is 6013 and M is 3. The source's 6010 to 6012 are late and
+    // restart the deadline once each, so 6013 on arrive as E and no timeout
+    // fill is made. 6019 arrives with 6020 held, so the chain to 6021 has two
+    // intervals. The duplicate of 6018 comes in the first and the source's
+    // 6020 in the second, and neither restarts, as both were sent as data.
     set_watchdog(100, 30);
     do_reset();
     timeouts_before = m_count[EV_TIMEOUT_FILL];
@@ -978,7 +976,7 @@ module tb_prx_win;
     packet_at(6020, t0 + 2000);
     for (int i = 21; i < 30; i++) packet_at(6000 + i, t0 + 100 * i);
     wait_cycles(20);
-    expect_delta("early slide", timeouts_before, late_before, stray_before, 3, 8, 0);
+    expect_delta("early slide", timeouts_before, late_before, stray_before, 0, 5, 0);
 
     // A STRAY AND A HELD DUPLICATE NEVER MOVE THE DEADLINE
     // 6030 is lost, a stray comes just before its deadline, and 6030 then
@@ -1050,6 +1048,46 @@ module tb_prx_win;
     wait_cycles(20);
     expect_delta("pending", timeouts_before, late_before, stray_before, 5, 5, 0);
     end_phase("stale copy, sent duplicate, pending");
+
+    // A SLIDE THAT SENDS FILL, DATA, FILL
+    // 7111 is held when 7120 slides the window, so 7110 goes as a fill, 7111
+    // as data and 7112 as a fill. E is 7113 and M is 1. A copy of 7110 before
+    // the deadline is three below E and restarts nothing, so 7113 is filled
+    // at the deadline and M is 2. The source's 7112 then restarts the
+    // deadline in time to keep 7114, a copy of 7111 restarts nothing, and the
+    // source's 7113 restarts once more, so 7114 on arrive as E.
+    do_reset();
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    t0 = cycle + 50;
+    for (int i = 0; i < 10; i++) packet_at(7100 + i, t0 + 100 * i);
+    packet_at(7111, t0 + 930);
+    packet_at(7120, t0 + 960);
+    packet_at(7110, t0 + 1060);
+    packet_at(7112, t0 + 1110);
+    packet_at(7111, t0 + 1160);
+    for (int i = 13; i < 30; i++) packet_at(7100 + i, t0 + 100 * i - 90);
+    wait_cycles(20);
+    expect_delta("fill, data, fill", timeouts_before, late_before, stray_before, 1, 5, 0);
+    end_phase("slide of fill, data, fill");
+
+    // A SLIDE OF FILLS ON A RUN OF TIMEOUT FILLS
+    // 7210 is lost and filled at its deadline, so R and M are 1. 7219 then
+    // slides the window past 7211, a gap fill, which leaves R at 1 and makes
+    // M 2. The source's 7210 and 7211 come a period late and restart the
+    // deadline in turn, so 7212 on arrive as E with no further fill.
+    do_reset();
+    timeouts_before = m_count[EV_TIMEOUT_FILL];
+    late_before = m_count[EV_LATE];
+    stray_before = m_count[EV_STRAY];
+    t0 = cycle + 50;
+    for (int i = 0; i < 10; i++) packet_at(7200 + i, t0 + 100 * i);
+    packet_at(7219, t0 + 1050);
+    for (int i = 10; i < 30; i++) packet_at(7200 + i, t0 + 100 * i + 100);
+    wait_cycles(20);
+    expect_delta("fills on a fill run", timeouts_before, late_before, stray_before, 1, 3, 0);
+    end_phase("slide of fills on a fill run");
     plan_active = 1'b0;
     set_watchdog(100, 150);
 
