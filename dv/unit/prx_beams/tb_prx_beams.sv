@@ -633,11 +633,10 @@ module tb_prx_beams;
     // twelve numbers are then late through the fill run and restart the
     // deadline, and no further fill is made. Beam 2 gets one packet twenty
     // ahead just before number ten, which slides the window by three gap
-    // fills. Gap fills are not in the fill run, so its source's next three
-    // numbers are late and restart nothing, and the three numbers after them
-    // are filled at their deadlines. The source's copies of those restart the
-    // deadline once each, and its own copy of the early number is late too.
-    // Beams 0 and 3 stay in step and see no late packet and no fill.
+    // fills and sets M to 3. Its source's next three numbers are then late
+    // and restart the deadline once each, so no timeout fill is made, and its
+    // own copy of the early number is late too. Beams 0 and 3 stay in step
+    // and see no late packet and no fill.
     period = PERIOD;
     timeout = 60;
     drain(20);
@@ -672,7 +671,7 @@ module tb_prx_beams;
     end
     expect_events("late restart", 0, 0, 0, 0);
     expect_events("late restart", 1, 12, 0, 12);
-    expect_events("late restart", 2, 7, 3, 3);
+    expect_events("late restart", 2, 4, 3, 0);
     expect_events("late restart", 3, 0, 0, 0);
     for (int b = 0; b < BEAMS; b++) next_seq[b] += 40;
     timeout = TIMEOUT;
