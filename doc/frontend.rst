@@ -400,11 +400,18 @@ count is zero after it, as the interface asks. No fill is made between a
 decision and the moment its numbers have left, so this count and one cleared
 as the data enter the release queue agree whenever a fill is decided.
 
-``M``, the part of the run that a late packet may still restart from, is a
-second 13-bit count in ``igz_prx_deadline``. It takes the same fill and clear
-as ``wd_run``, so it never exceeds ``R``, and a restart by ``s`` loads it with
-``E - 1 - s``. A late packet restarts the deadline when ``M`` reaches it, no
-period is owed and ``i_trig_pending`` is low. Any other late packet leaves
+``M``, the filled numbers just below ``E`` that a late packet may still
+restart from, is a second 13-bit count in ``igz_prx_deadline``. It is set
+at the decision from the numbers that the decision sends, so a packet
+decided while those numbers still leave the line one per cycle already sees
+the new value. A timeout fill adds one and a packet sent as data clears it,
+as for ``wd_run``. A slide sets it to the fills it sends after its last
+data, or adds all of its fills when it sends none, and gives zero when the
+held numbers sent behind the fills reach past them. A resynchronization ends
+with data and clears it. ``M`` therefore exceeds ``R`` after a slide that
+sends fills, and a restart by ``s`` loads it with ``E - 1 - s``. A late
+packet restarts the deadline when ``M`` reaches it, no period is owed and
+``i_trig_pending`` is low. Any other late packet leaves
 the timer, the periods owed and ``M`` as they were. The restart tests for a
 period owed and not for a running timer, so it also restarts a deadline that
 has passed while its fill waits. At four beams each window has its own ``M``
@@ -462,7 +469,10 @@ The reach of a restart is found beside it in the same way, from ``E - 1 -
 M`` registered in every cycle, and shares the compare of the upper 32 bits.
 The stage also registers the low 16 bits of ``E - 1 - s``, so a restart only
 selects a registered value into ``M``, and the decision path gains an AND
-term and that multiplexer.
+term and that multiplexer. The fills of a slide come from a priority encode
+of the held window positions that leave, found from the registered window
+and position, and ``M`` plus that count and ``M`` plus one are both formed
+from registers. The decision only selects among them.
 
 Synthesis of ``igz_prx`` at ``NCHAN = 256`` against the slow-corner library,
 with ideal clocks and before repair, met the 10.4 ns clock with 0.07 ns of
@@ -470,7 +480,8 @@ slack and no failing endpoint before the window was split into its present
 modules, and this unit run was not repeated after the split, which kept every
 register. The worst path ran from the release queue read pointer through the
 head fill count to ``slot_fills_r``. The unit run was not repeated after ``M``
-was added either. The unit has not been placed on its own.
+was added, nor after it took the fills of a slide. The unit has not been
+placed on its own.
 The whole packet top is timed by ``make synth VARIANT=pkt``.
 
 Verification
@@ -494,10 +505,14 @@ early packet with ``FE_TIMEOUT`` below ``FE_PERIOD``, a late packet while
 periods are owed, a stray and a duplicate of a held number just before a
 deadline, a stale copy of a filled number that arrives twice, a duplicate of
 a number sent as data just before the deadline of a lost ``E``, late packets
-while ``i_trig_pending`` is high and the first one after it falls, and 200
-random packets with and without the timeout. The four-beam bench
+while ``i_trig_pending`` is high and the first one after it falls, a slide
+that sends a fill, a held number and a fill, followed by the source's copies
+of both fills, a slide of fills on top of a timeout fill, and 200 random
+packets with and without the timeout. The four-beam bench
 (``dv/unit/prx_beams``) runs a pause and an early slide in two beams while
-the other two stay in step. A second timed phase gives each beam one of the
+the other two stay in step. In both benches the early slide costs no timeout
+fill, because the source's copies of the numbers it filled restart the
+deadline. A second timed phase gives each beam one of the
 restart rules at the same time: the stale copy in beam 0, the duplicate of a
 sent number in beam 1, and a pause in beams 2 and 3 with the pending trigger
 high in beam 2 alone. The counts of late packets and fills that these
@@ -519,7 +534,11 @@ subtraction, that a late packet restarts the deadline only when ``1 <= E - s
 <= M``, only the last interval of its chain and never while
 ``i_trig_pending`` is high, that a restart leaves ``M`` at ``E - 1 - s`` and
 any other late packet leaves the deadline and ``M`` unchanged, that ``M``
-never exceeds ``R``, that a stray or a duplicate of a held number moves no
+equals the count of fills just below ``E`` (those in the line above its last
+held entry, and those drained since the last data when none is held there)
+until a late packet restarts, and never exceeds it, that the encode of a
+slide finds a held number exactly when the slide sends data, that a stray or
+a duplicate of a held number moves no
 deadline, and that a packet sent as data leaves the fill run at zero. ``make formal``
 proves them for all time with SymbiYosys, by k-induction of depth 3, at a
 window of 2 and of 4 with twice as many slots, ``GAP_LIMIT`` equal to the
