@@ -28,7 +28,7 @@ LATE_SPAN = 8
 # A valid packet whose last beat comes up to this many cycles after a fill's
 # deadline is handled before the fill
 FILL_WAIT = 2
-LATE_REACH_MAX = 8191  # R saturates
+LATE_REACH_MAX = 8191  # R and M saturate
 
 # Cycles from the one in which a write of FE_PERIOD takes effect to the first
 # interval of the period alone that uses it, and to the start of the interval
@@ -309,6 +309,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.arrivals = []  # end of each valid frame, with the deadline pending before and after it
         self.deadlines = []  # cycles of the deadlines reached, fill made or not
         self.cluster_decisions = []  # deadlines at which only an unfired cluster allows a fill
+        self.restart_reach = 0  # M, the filled numbers just below E not yet restarted
 
     def _service(self):
         """Cycles the search needs per spectrum: one per channel, or its share of a sweep."""
@@ -388,13 +389,19 @@ class PacketFrontEnd(StreamFrontEnd):
         behind = (self.expected - seq) & COUNT_MASK
         gap_max = min(GAP_FILL_LIMIT, self.cfg.gap_fill_max)
         # The late span reaches back over every timeout fill since the last
-        # data sent (R), and a late packet restarts the last interval of E.
+        # data sent (R). A late packet restarts the last interval of E once
+        # per filled number above the last restart (M), in ascending order,
+        # and never while a cluster waits to fire.
         late = 1 <= behind <= max(LATE_SPAN, min(self.watchdog_fills, LATE_REACH_MAX))
         if late or seq in self.held:
             self._clear_run()
             self.counters.add("FE_LATE")
-            if late and self._in_last_interval(t):
-                self._start(t, self.cfg.period + self.cfg.timeout, 0)
+            if late and behind <= self.restart_reach and self._in_last_interval(t):
+                waits = self._cluster_waits(t)
+                self._decided(t, not waits, self._deadline(), t + self.cfg.period + self.cfg.timeout)
+                if not waits:
+                    self._start(t, self.cfg.period + self.cfg.timeout, 0)
+                    self.restart_reach = behind - 1
             return []
         if ahead <= WINDOW - 1 + gap_max:
             if not self._slot_free(item):
@@ -461,7 +468,9 @@ class PacketFrontEnd(StreamFrontEnd):
     def _send_next(self, cycle, fill_counter=None, resync=False):
         """Send E, as data if held and otherwise as a fill counted in fill_counter.
 
-        The caller sets the deadline of the new E with _start.
+        Every number sent moves M in the order of sending, whatever the
+        decision that sends it. The caller sets the deadline of the new E
+        with _start.
         """
         number = self.expected
         self.expected = (number + 1) & COUNT_MASK
@@ -469,6 +478,7 @@ class PacketFrontEnd(StreamFrontEnd):
         self.slots.sent(cycle, held is not None, self._service())
         if held is None:
             self.counters.add(fill_counter)
+            self.restart_reach = min(self.restart_reach + 1, LATE_REACH_MAX)
             return Spectrum(
                 count=number,
                 powers=np.zeros(self.nchan, dtype=np.uint8),
@@ -480,6 +490,7 @@ class PacketFrontEnd(StreamFrontEnd):
             )
         self.counters.add("FE_SPECTRA")
         self.watchdog_fills = 0
+        self.restart_reach = 0
         self.watchdog_stopped = False
         return Spectrum(
             count=number, powers=held.powers, fill=False, resync=resync, cycle=cycle, source=held.source
