@@ -193,7 +193,7 @@ module igz_prx_seq
   typedef logic [RUN_HIGH_W-1:0] run_high_t;
 
   logic [RUN_W-1:0] fill_run;  // timeout fills since the last packet sent
-  logic [RUN_W-1:0] restart_reach;  // fills of the run not yet restarted
+  logic [RUN_W-1:0] restart_reach;  // fills just below E not yet restarted
   run_low_t run_reach;  // the fill run, cut to the compare width
   run_low_t reach_cut;  // the same for the restart reach
   seq_t e_run_not;  // upper part of ~E over a low part of ones
