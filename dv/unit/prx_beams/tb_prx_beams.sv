@@ -741,6 +741,62 @@ module tb_prx_beams;
     timeout = TIMEOUT;
     drain(6000);
 
+    // THE FILLS OF A SLIDE IN M
+    // Beam 1 gets n + 11 early and then n + 20, which slides the window so
+    // that n + 10 goes as a fill, n + 11 as data and n + 12 as a fill. M is 1,
+    // so a copy of n + 10 before the deadline restarts nothing and n + 13 is
+    // filled at it, which makes M 2. Its source then sends n + 12, which
+    // restarts the deadline, a copy of n + 11, which does not, and n + 13,
+    // which restarts it again, so n + 14 on arrive as E.
+    // Beam 3 loses n + 10, which is filled at its deadline (R and M 1), and
+    // then gets n + 19, which slides the window past n + 11 as a gap fill and
+    // makes M 2 with R still 1. Its source resumes with n + 10 and n + 11
+    // behind, which restart the deadline in turn, so n + 12 on arrive as E.
+    // Beams 0 and 2 stay in step. Every beam's last packet comes late enough
+    // that no deadline passes before the counts are read.
+    period = PERIOD;
+    timeout = 60;
+    drain(20);
+    if (beam0_sent.size() != 0) fail($sformatf("%0d beam 0 spectra missing", beam0_sent.size()));
+    for (int b = 0; b < BEAMS; b++) next_seq[b] = last_count[b] + 1;
+    snap = dut_ev;
+    begin
+      timed_t plan_q[$];
+      longint t0;
+      longint base[BEAMS];
+      t0 = cycle + 100;
+      for (int b = 0; b < BEAMS; b++) base[b] = t0 + 35 * b;
+      for (int k = 0; k < 26; k++) begin
+        plan_q.push_back('{base[0] + longint'(PERIOD) * k, 0, next_seq[0] + k, 0});
+        if (k < 25) plan_q.push_back('{base[2] + longint'(PERIOD) * k, 2, next_seq[2] + k, 0});
+        // beam 1, 100 cycles early from n + 13
+        if (k < 10) plan_q.push_back('{base[1] + longint'(PERIOD) * k, 1, next_seq[1] + k, 0});
+        else if (k >= 13) plan_q.push_back('{base[1] + longint'(PERIOD) * k - 100, 1,
+                                             next_seq[1] + k, 0});
+        // beam 3, 165 cycles behind from n + 10
+        if (k < 10) plan_q.push_back('{base[3] + longint'(PERIOD) * k, 3, next_seq[3] + k, 0});
+        else if (k < 24) plan_q.push_back('{base[3] + longint'(PERIOD) * k + 165, 3,
+                                             next_seq[3] + k, 0});
+      end
+      plan_q.push_back('{base[1] + 1400, 1, next_seq[1] + 11, 0});
+      plan_q.push_back('{base[1] + 1450, 1, next_seq[1] + 20, 0});
+      plan_q.push_back('{base[1] + 1600, 1, next_seq[1] + 10, 0});
+      plan_q.push_back('{base[1] + 1700, 1, next_seq[1] + 12, 0});
+      plan_q.push_back('{base[1] + 1720, 1, next_seq[1] + 11, 0});
+      plan_q.push_back('{base[3] + 1600, 3, next_seq[3] + 19, 0});
+      check_on_time = 1;
+      send_timed(plan_q);
+      check_on_time = 0;
+      drain(60);
+    end
+    expect_events("fills of a slide", 0, 0, 0, 0);
+    expect_events("fills of a slide", 1, 5, 2, 1);
+    expect_events("fills of a slide", 2, 0, 0, 0);
+    expect_events("fills of a slide", 3, 3, 1, 1);
+    for (int b = 0; b < BEAMS; b++) next_seq[b] += 26;
+    timeout = TIMEOUT;
+    drain(6000);
+
     // RESULTS
     for (int b = 0; b < BEAMS; b++) begin
       if (dut_q[b].size() != 0 || ref_q[b].size() != 0) begin
