@@ -515,7 +515,9 @@ fill, because the source's copies of the numbers it filled restart the
 deadline. A second timed phase gives each beam one of the
 restart rules at the same time: the stale copy in beam 0, the duplicate of a
 sent number in beam 1, and a pause in beams 2 and 3 with the pending trigger
-high in beam 2 alone. The counts of late packets and fills that these
+high in beam 2 alone. A third timed phase gives beam 1 the slide of a fill, a held
+number and a fill, and beam 3 the slide of fills on a timeout fill, while
+beams 0 and 2 stay in step. The counts of late packets and fills that these
 directed phases expect are worked out from the interface rules in the
 testbench.
 
