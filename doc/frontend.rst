@@ -552,7 +552,8 @@ the restart reach are cut to 15 and 31 numbers below ``E``, so that they stay
 clear of the window.
 It leaves out reset after the first cycle and the payload data, which the RAM
 is cut out for. The window-4 task
-took 15 minutes of process time once ``M`` was added, 10.5 minutes before.
+took 6.3 minutes of process time once ``M`` took the fills of a slide, and
+15 minutes with the earlier ``M``.
 
 Normalizer
 ----------
