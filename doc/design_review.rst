@@ -399,8 +399,9 @@ changes, and against the budgets. Test names are those of
        sweeps queued puts the trigger about 8.03 periods after the pulse,
        past ``W + 8``.
      - medium
-     - The host keeps ``FE_TIMEOUT`` within 2.17 decimated periods at DECIM 1
-       and 1.27 at DECIM 8. The interface specification gives these limits.
+     - The host keeps ``FE_TIMEOUT`` at most ``(DECIM + 1) x FE_PERIOD``, the
+       limit of one beam (first given as 2.17 decimated periods at DECIM 1
+       and 1.27 at DECIM 8, see RV-4).
      - ``fb_pkt_held_decim1``, ``fb_pkt_held_decim8`` (trigger bounds
        checked)
 
@@ -443,10 +444,13 @@ deadline change. The review then found RV-1 to RV-8.
        search 2.5 periods later than a fill would have, and the trigger comes
        about 1.3 periods past ``W + 8``.
      - medium
-     - None in this release. The stream watchdog behaves the same way, and
-       the bound is stated for an input at its nominal period. Listed as a
-       known issue.
-     - not tested
+     - No late packet restarts the deadline while the clusterer of its beam
+       holds a cluster that has not yet fired, and at the stream input no
+       late, duplicate or stray spectrum does. The fills keep the nominal
+       pace and the cluster closes on time.
+     - ``top_pkt_pause_trig``, ``top_pause_trig`` (trigger 415 and 421 cycles
+       inside ``W + 8``), the ``prx_win``, ``prx_beams`` and ``srx`` unit
+       benches
    * - RV-2
      - A late duplicate of a number already sent as data restarts the
        deadline. A duplicate just before the deadline of a lost ``E`` delays
@@ -455,10 +459,13 @@ deadline change. The review then found RV-1 to RV-8.
        ``E`` from falling overdue, so no fill and no resynchronization come
        while they last.
      - medium
-     - None in this release (a restart only for numbers of the fill run would
-       close it). The interface specification states the cost. Listed as a
-       known issue.
-     - not tested
+     - A late packet restarts the deadline only if its number was sent as a
+       fill above the last number sent as data and the last number that
+       restarted (the restart reach ``M``). Each filled number restarts at
+       most once, and a duplicate of a number sent as data never does.
+     - ``top_pkt_stale_source``, ``fb_pkt_stale_source``,
+       ``top_pkt_dup_before_deadline``, ``fb_pkt_dup_before_deadline``, the
+       ``prx_win`` and ``prx_beams`` unit benches, the window proofs
    * - RV-3
      - A restart puts the deadline of ``E`` one period after the late packet
        however far below ``E`` it is. If the source resumes and its next
@@ -466,15 +473,18 @@ deadline change. The review then found RV-1 to RV-8.
        source's schedule.
      - low
      - None. It costs one fill after a pause combined with a loss. Listed.
-     - not tested
+     - ``top_pkt_resume_loss`` (the extra fill, in RTL and model alike)
    * - RV-4
      - The single-beam text allows about 3.2 decimated periods of hold at
        DECIM 1, while the latency budget (``W``, 3 for the batch, 0.1 and up
        to 2.7 for the sweep) leaves about 2.2, as the four-beam text gives.
      - medium
-     - Not resolved in this release: the two figures have not been
-       reconciled. Listed as a known issue.
-     - not tested
+     - One limit for both variants and beam counts, ``FE_TIMEOUT`` at most
+       ``(DECIM + 1) x FE_PERIOD``, stated once in *Latency* of the interface
+       specification and given by ``igz_fe_timeout_max`` in the register
+       header.
+     - ``top_pkt_timeout_max``, ``top_pkt_timeout_max8``, ``top_timeout_max``,
+       ``fb_pkt_timeout_max`` (smallest margin 11 cycles)
    * - RV-5
      - The text said that ``R`` keeps its value while the hold timeout is
        off, which could be read as data not clearing it.
@@ -505,6 +515,89 @@ deadline change. The review then found RV-1 to RV-8.
      - The normalization note now says that the floor of ``d >> 12`` takes
        this back on average. No logic change.
      - none needed
+
+The restart rules that close RV-1, RV-2 and RV-4 were reviewed in the same way
+by one reviewer with no part in them, from the interface specification and
+the front-end note alone. The review found RV-9 to RV-15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-9
+     - DECIM 1, ``FE_TIMEOUT`` of two periods. The pulse's last spectrum
+       ``b`` is the first of its batch and the source pauses after it. The
+       fills of ``b+1`` and ``b+2`` are made, the source resumes with them
+       late, and each restarts the deadline because no cluster is open yet,
+       so ``b+3`` comes as data two periods after the fill would have.
+       Counted from the nominal arrival of ``b+3`` the trigger is 1.8 periods
+       past ``W + 8``.
+     - medium
+     - No logic change. The bound counts from the arrival of the batch's
+       last spectrum, and ``b+3`` arrives late, so the bound holds. *Latency*
+       now says so and gives this case.
+     - not tested
+   * - RV-10
+     - The front-end note still gave the earlier restart rule, with no test
+       of ``M`` or of a waiting cluster.
+     - medium
+     - The packet window keeps ``M`` beside its fill count and reads the
+       beam's pending bit at the decision, and the note describes both.
+     - the ``prx_win`` and ``prx_beams`` unit benches
+   * - RV-11
+     - A late packet comes within a few cycles of the cluster opening or
+       firing. The text gave no cycle in which a waiting cluster is read, so
+       a model cannot tell whether the packet restarts the deadline.
+     - low
+     - *Hold timeout* reads the waiting cluster at the packet's decision and
+       leaves the outcome free from the arrival of the last spectrum of the
+       sweep's batch to 256 cycles after the sweep ends, at both inputs. The
+       case generator runs the model both ways for every such arrival and
+       refuses a case whose outcome would change.
+     - the model tests, every generated case
+   * - RV-12
+     - DECIM 1, ``FE_TIMEOUT`` of two periods. Packet ``x`` arrives 2.5
+       periods late, after ``x+2``, with ``x+1`` lost. ``x`` is filled, then
+       arrives while ``x+1`` is ``E`` with ``M = 1`` and moves its deadline
+       from 3 to 5.5 periods, about 2.3 periods past ``W + 8`` for a pulse in
+       that batch.
+     - low
+     - None. Refusing a restart while a number above ``E`` is held would
+       also block the recovery after an early slide, whose early packet stays
+       held. Listed.
+     - not tested
+   * - RV-13
+     - An early packet sets off a slide whose numbers are sent as fills. The
+       source's copies of them arrive late but are outside the fill run, so
+       they restart nothing and a slide of ``k`` numbers costs ``k`` more
+       fills when ``FE_TIMEOUT`` is under ``k`` periods.
+     - low
+     - ``M`` counts every number sent as a fill, those of a slide included,
+       so the source's gap-filled numbers restart the deadline once each.
+     - ``top_pkt_early_slide``, ``fb_pkt_early_slide``, the slide phases of
+       the ``prx_win`` and ``prx_beams`` unit benches
+   * - RV-14
+     - DECIM 1 with ``FE_TIMEOUT`` at its limit of two periods, packets in
+       the order ``x+1``, ``x+2``, ``x``. Packet ``x`` arrives at least one
+       frame after its deadline and is always filled, so the limit allows one
+       position of reordering, not the two that the text claimed.
+     - low
+     - The text now gives ``DECIM`` positions of reordering, the whole window
+       from DECIM 7.
+     - ``top_pkt_timeout_max``, ``top_pkt_timeout_max8``
+   * - RV-15
+     - A cluster waits when the source pauses for three periods at DECIM 1.
+       The fills run ahead of the source, and its packets are dropped as late
+       until the cluster fires, so a second pulse in them is lost.
+     - low
+     - None. The interface specification states the loss, up to
+       ``DECIM x (W + 8)`` spectra. Listed.
+     - ``top_pkt_pause_trig``, ``top_pause_trig`` (12 spectra dropped each)
 
 Tiered search
 -------------
