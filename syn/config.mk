@@ -37,7 +37,9 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 
 # PLACEMENT AND ROUTING
 export PLACE_DENSITY      = 0.60
-export HOLD_SLACK_MARGIN  = 0.2
+# Hold repair aims 0.25 ns past zero. With 0.2 the dense layout4 stream build
+# kept one SRAM address pin 0.013 ns short at the slow corner.
+export HOLD_SLACK_MARGIN  = 0.25
 
 # Repairs aim 0.2 ns past the clock because extracted wires came out slower
 # than the global route estimates, by up to 0.18 ns on long macro nets.

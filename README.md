@@ -53,7 +53,9 @@ ports differ only in the input stream.
 - Stream input: eight channels per beat, `tlast` ends a spectrum, a 48-bit
   spectrum counter in `tuser`. Short, long, late and duplicate spectra are
   dropped and counted, gaps are filled with flagged spectra, and a watchdog
-  keeps the search moving through an outage.
+  keeps the search moving through an outage. While a cluster waits to fire,
+  late arrivals do not hold the watchdog back, so the trigger keeps its
+  bound after a pause.
 - Packet input: Ethernet II, IPv4 and UDP frames at one beat per cycle,
   never back-pressured. Ten drop causes are checked and counted (MAC error,
   lengths, EtherType, IPv4 header, fragments, header checksum, protocol,
@@ -61,7 +63,10 @@ ports differ only in the input stream.
   window, duplicates are dropped, losses are filled after a per-number
   deadline, and a large jump resynchronizes only once the old numbering has
   stopped. After a pause of the source the deadlines fall back in step with
-  it, so only the numbers that missed their deadline are filled.
+  it, so only the numbers that missed their deadline are filled. Each filled
+  number moves a deadline at most once and never while a cluster waits to
+  fire, so stale copies cannot hold off the fills and a pause cannot delay a
+  trigger.
 - Resynchronization after a source restart, confirmed by a run, so a stray
   counter never moves the expected number.
 - Decimation by 1 to 8, per-channel running statistics and requantization
@@ -321,22 +326,23 @@ None of the issues below corrupts a record or hangs the block within the
 specification's limits. The clusterer's order limit needs a storm of more
 than 2^31 samples.
 
-- After a pause of the packet source, its own late numbers restart the hold
-  deadline, so a cluster that waits for data gets its next samples up to
-  `FE_PERIOD + FE_TIMEOUT` later than a fill would have given them, and its
-  trigger can come about a period past `W + 8` (design review RV-1). The
-  stream watchdog behaves the same way.
-- A late duplicate of a number already sent as data also restarts the hold
-  deadline. It can delay the fill of a lost packet by up to
-  `FE_PERIOD + FE_TIMEOUT`, and stale copies that keep coming once per
-  interval after the source has stopped hold off every fill and
-  resynchronization while they come (RV-2). A restart puts the deadline one
-  period after the late packet however far below `E` it is, which costs one
-  fill after a pause followed by a loss (RV-3).
-- The single-beam text of the interface specification allows about 3.2
-  decimated periods of hold at `DECIM = 1`, while the latency budget leaves
-  about 2.2, as the four-beam text gives (RV-4). The two figures have not
-  been reconciled.
+- While a cluster waits to fire, the fills keep the nominal pace and replace
+  the source's own spectra behind them, so after a pause up to
+  `DECIM x (W + 8)` real spectra are dropped as late and a second pulse in
+  them is lost (design review RV-15). `top_pkt_pause_trig` and
+  `top_pause_trig` drop 12 each.
+- A restart puts the packet deadline one period after the late packet
+  however far below `E` it is, which costs one fill after a pause followed
+  by a loss (RV-3, shown by `top_pkt_resume_loss`). A late packet of the
+  fill run also restarts the deadline while a number above `E` is held,
+  which can put a trigger about 2.3 periods past `W + 8` when a packet comes
+  later than the reordering the hold allows and the next one is lost (RV-12,
+  found by reasoning, not tested).
+- At the stream input a late, duplicate or stray spectrum still restarts the
+  watchdog whenever no cluster waits, so a source that stops and keeps
+  repeating an old counter once per interval holds off the fills and a
+  resynchronization. The packet input has the restart reach for this. This
+  was found by reasoning, and no case drives it.
 - After the input stops, the watchdog's zero-power fills can give width-16
   hits at the edge from data to fills. One random case, with a dead channel
   under zero-DM subtraction, raised `o_trig` for such a cluster (its record
@@ -415,8 +421,8 @@ than 2^31 samples.
 ### Four-beam build
 
 - The S/N target is missed in the four-beam measurement (`make targets4`,
-  pulse seed 7). On the final model 798 of 800 pulses reach 0.80 of the
-  float matched filter. The two under it are beam 1, trial 233, width 14
+  pulse seed 7, run again on the model with the final dither). 798 of 800
+  pulses reach 0.80 of the float matched filter. The two under it are beam 1, trial 233, width 14
   (0.782) and beam 3, trial 104, width 10 (0.797). Each is the first pulse
   of its stream.
 - The clusterer keeps one cluster table and release queue in logic and parks
@@ -443,13 +449,13 @@ than 2^31 samples.
   `dedisp` unit bench builds the state that catches it: `fb_plan_switch`
   passes with the fault, because no sweep there is chosen while batches of
   both epochs wait in different beams.
-- The four-beam packet random draws of seeds 25 and 32 (`make test
-  VARIANT=pkt BEAMS=4 TEST=top_random SEED=n`), each with a stepping source
-  in an unchecked beam and a plan switch, give records of clean beams after
-  the switch that differ from the model. They fail the same way on the tree
-  before the packet deadline change. The cause is not settled: the common
-  switch point may follow the unchecked beam's timing, which the model does
-  not predict.
+- The four-beam model estimates the packet slots of an unchecked beam from
+  normalization intake, staging credit and sweeps in the order their batches
+  complete, where the RTL arbitrates sweeps round-robin. A packet case with a
+  plan switch whose unchecked beam comes near a slot drop is refused rather
+  than predicted. The stream model has no such estimate, so a stepping stream
+  beam that really drops spectra across a switch could move the switch point
+  unseen. The stream draws of seeds 41 to 80 all passed.
 - Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
   on the model's hits, not on the records of a tie.
 - Planted fault 39 is waived on reasoning alone.
