@@ -243,10 +243,9 @@ these targets, their versions and commands are in `tools/`
 
 Every figure below was measured on the RTL of this README unless its row
 says otherwise. The S/N and RFI rows come from the model, which the
-bit-exact top-level cases tie to the RTL. The layouts, synthesis and
-gate-level runs were made on this RTL before its last change, which
-rewrote one assertion of `igz_scr` (outside synthesis) alongside a fix of
-two unit benches.
+bit-exact top-level cases tie to the RTL. The layout, synthesis and
+gate-level runs of the stream top were made on its final RTL, and those of
+the packet top after the last change to the packet window.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -261,8 +260,8 @@ two unit benches.
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.620 / +3.618 ns, hold +0.198 / +0.115 ns, 0 DRC, 0 unrouted, 222,803 cells, 17 macros, 52% utilization; packet: setup +1.768 / +3.667 ns, hold +0.330 / +0.149 ns, 0 DRC, 0 unrouted, 231,314 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 12,448, packet 13,302; without them, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.51 ns to spare, 223,386 cells, 55,331 flops, 48 macros; packet 0.08 ns to spare, 223,331 cells, 53,780 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
-| synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.01 ns to spare, 222,647 cells, 55,331 flops, 48 macros; packet 0.42 ns to spare, 224,309 cells, 53,820 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (360 spectra, 5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (357 spectra, 2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
@@ -274,10 +273,8 @@ KLayout DRC and LVS and power analysis have not been run.
 
 ### Four-beam build
 
-The layout4 rows were measured on the RTL of the first four-beam build,
-before the packet deadline change, the requantization dither, the shared
-parking and settings logic and the tiered search, and were not run again.
-The S/N and RFI rows come from the model.
+The S/N and RFI rows come from the model, run again with the final
+requantization dither.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -287,12 +284,13 @@ The S/N and RFI rows come from the model.
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
-| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.04 ns to spare, 312,906 cells, 80,169 flops, 55 macros; packet 0.13 ns to spare, 335,204 cells, 86,988 flops, 57 macros (worst slack by ideal clocks -6.67 and -8.05 ns) | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
+| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.001 ns to spare, 312,697 cells, 80,169 flops, 55 macros; packet 0.24 ns to spare, 336,894 cells, 87,148 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.3% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
+| four-beam packet random draws, seeds 41 to 80 | every record, trigger and counter as the model gives them | 40 of 40 pass, and 40 of 40 stream draws of the same seeds | `make test VARIANT=pkt BEAMS=4 TEST=top_random SEED=n` |
 
 ### Tiered build
 
@@ -310,10 +308,10 @@ bit-exact tiered cases.
 | S/N against the float matched filter, 200 pulses per tier on fullt | tier 0: every pulse at 0.80 or more; tiers 1 to 3: measured | tier 0: 200 of 200 at 0.80 or more, mean 0.916, lowest 0.811; tier 1: mean 0.872, lowest 0.692, 14 under 0.80; tier 2: mean 0.817, lowest 0.621, 79 under; tier 3: mean 0.721, lowest 0.533, 173 under (see *Known issues*) | `make targetst` |
 | RFI test, testt build, four-tier plan, 25 pulses per tier at ideal S/N 15 found | at least 95% | stream 98 of 100, packet (1% loss, 0.5% reordering) 98 of 100 | `make targetst` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make targetst` |
-| fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.16 ns to spare, 284,008 cells, 63,299 flops, 56 macros; packet 0.24 ns to spare, 282,212 cells, 61,739 flops, 57 macros (worst slack by ideal clocks -7.03 and -4.91 ns) | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
-| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.417 / +3.580 ns, hold +0.172 / +0.095 ns, 0 DRC, 0 unrouted, 288,648 cells, 19 macros, 61% utilization; packet: setup +1.313 / +3.513 ns, hold +0.177 / +0.139 ns, 0 DRC, 0 unrouted, 299,278 cells, 20 macros, 63% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.03 ns to spare, 284,260 cells, 63,299 flops, 56 macros; packet 0.02 ns to spare, 283,305 cells, 61,779 flops, 57 macros | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
+| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.435 / +3.617 ns, hold +0.370 / +0.155 ns, 0 DRC, 0 unrouted, 289,144 cells, 19 macros, 62% utilization; packet: setup +1.537 / +3.548 ns, hold +0.322 / +0.149 ns, 0 DRC, 0 unrouted, 302,406 cells, 20 macros, 64% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
-| hold buffers inserted in the layoutt build | none set by the requirements | stream 14,397, packet 14,390 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| hold buffers inserted in the layoutt build | none set by the requirements | stream 16,599, packet 17,778 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | synthesized testt build of the stream top from unknown values | every control output known out of reset, one tiered case passes | 9 of 9 control outputs known from reset release, `tier_pulse_each` passes (2,400 spectra, 4 records, 4 triggers) | `make gls TIERS=4` |
 | line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.3% / 94.0% (the whole figure is in the row of the single-beam table) | `make coverage` |
 | planted faults in the tiered code | each caught or proved equivalent | 10 rows drawn in the tier changes, 5 of them in control logic: 8 caught, 2 proved equivalent (two further rows left the table) | `make mutants`, `make mutant-proofs` |
