@@ -208,7 +208,7 @@ its scapy.
 | `make model` | the reference model's own tests |
 | `make targets4`, `make targetst` | the S/N and RFI measurements of the model on every beam of the four-beam builds and on every tier of the tiered builds (outside CI) |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 35 to 40 minutes each for the layout and layoutt builds of both variants, four run side by side with `JOBS=2` and `JOBS=3`) |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 20 to 63 minutes each, see *Measured results*) |
 | `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top and `TIERS=4` its testt build |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
@@ -255,21 +255,22 @@ the packet top after the last change to the packet window.
 | S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | pulse seed 7: 200 of 200, lowest 0.804, mean 0.907 (an earlier model run gave seed 8: 200 of 200, lowest 0.804; seed 9: 198 of 200, see *Known issues*) | `make test TEST=target3_snr` |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
-| line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.9% lines (4,535 of 4,541), 98.9% branches (2,017 of 2,039), over 351 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
+| line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,568 of 4,576), 98.8% branches (2,035 of 2,059), over 365 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
 | planted faults caught | 30, at most two waived | 57 rows: 46 caught, 9 proved equivalent, 2 waived; four drawn rows left the table (line gone, or the fault does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.620 / +3.618 ns, hold +0.198 / +0.115 ns, 0 DRC, 0 unrouted, 222,803 cells, 17 macros, 52% utilization; packet: setup +1.768 / +3.667 ns, hold +0.330 / +0.149 ns, 0 DRC, 0 unrouted, 231,314 cells, 18 macros, 54% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.352 / +3.568 ns, hold +0.290 / +0.130 ns, 0 DRC, 0 unrouted, 234,525 cells, 17 macros, 53% utilization; packet: setup +1.330 / +3.496 ns, hold +0.287 / +0.115 ns, 0 DRC, 0 unrouted, 232,627 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | with clock gates: stream 12,448, packet 13,302; without them, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | with clock gates and a repair margin of 0.25 ns: stream 15,053, packet 16,487; without clock gates, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.01 ns to spare, 222,647 cells, 55,331 flops, 48 macros; packet 0.42 ns to spare, 224,309 cells, 53,820 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (360 spectra, 5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (357 spectra, 2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
 of fan-out 64 that synthesis leaves to the layout, the same runs report a
-worst slack of -5.75 ns (stream) and -7.25 ns (packet). The full build has
-not been placed. The four layouts of the layout and layoutt builds took 35
-to 40 minutes each, run side by side with `JOBS=2` and `JOBS=3`.
-KLayout DRC and LVS and power analysis have not been run.
+worst slack of -5.75 ns (stream) and -7.25 ns (packet) on an earlier RTL.
+The full build has not been placed. The six layouts took 20 to 63 minutes
+each, equivalence proof included, run two to four side by side with
+`JOBS=2` and `JOBS=3` beside a CI run. KLayout DRC and LVS and power
+analysis have not been run.
 
 ### Four-beam build
 
@@ -278,7 +279,7 @@ requantization dither.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 68 top-level rows pass, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
+| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 74 top-level rows pass under Verilator in `make coverage`, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
 | engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
 | spectra lost in that run, per beam | 0 | 0 in every beam | `make test BEAMS=4 TEST=target4_occupancy` |
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
@@ -288,7 +289,7 @@ requantization dither.
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.3% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
+| line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.2% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 | four-beam packet random draws, seeds 41 to 80 | every record, trigger and counter as the model gives them | 40 of 40 pass, and 40 of 40 stream draws of the same seeds | `make test VARIANT=pkt BEAMS=4 TEST=top_random SEED=n` |
 
@@ -313,7 +314,7 @@ bit-exact tiered cases.
 | routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | hold buffers inserted in the layoutt build | none set by the requirements | stream 16,599, packet 17,778 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | synthesized testt build of the stream top from unknown values | every control output known out of reset, one tiered case passes | 9 of 9 control outputs known from reset release, `tier_pulse_each` passes (2,400 spectra, 4 records, 4 triggers) | `make gls TIERS=4` |
-| line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.3% / 94.0% (the whole figure is in the row of the single-beam table) | `make coverage` |
+| line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.0% / 93.7% (the whole figure is in the row of the single-beam table) | `make coverage` |
 | planted faults in the tiered code | each caught or proved equivalent | 10 rows drawn in the tier changes, 5 of them in control logic: 8 caught, 2 proved equivalent (two further rows left the table) | `make mutants`, `make mutant-proofs` |
 | delay-line pointer safety with regions of unequal size | proved | the `dbuft` job passes | `make formal` |
 | released records never go backward across tiers, at small sizes | proved | bounded: passes at depth 29 (`clus_tiers`) and at depth 35 (`clus_tiers_long`), which reach releases of two-tier plans only (see *Known issues*) | `make formal`, `make formal-long` |
@@ -401,20 +402,22 @@ than 2^31 samples.
   from seed 105, stripped of its short and long spectra and of its counter
   reads, read `NORM_SPECTRA` one high after the clear. The counter reads that
   follow the settle reads give the margin in the drawn cases.
-- Hold repair still inserts 12,448 (stream) and 13,302 (packet) buffers in
-  the layout build and 14,397 and 14,390 in the layoutt build (`make pnr`,
-  `make pnr TIERS=4`). The kit has no flip-flop with an enable, so synthesis
-  turns register enables into clock gates (`sg13g2_lgcp_1`), which took the
-  count down from about 34,000. The report of the paths before repair
-  (`build/pnr/<variant>/4_hold_before_repair.txt`) shows where the rest go.
-  At the fast corner 6,100 to 7,200 endpoints are register-to-register
-  stages with no logic between, and 3,400 to 4,800 are port inputs and the
-  reset, which need padding because the clock tree's delay differs by about
-  1 ns between the corners and one minimum input delay cannot match both.
-- The hold slack of the layouts is positive but under the flow's 0.2 ns
-  margin at the fast corner (layout +0.115 ns stream and +0.149 ns packet,
-  layoutt +0.095 and +0.139 ns) and, for the stream layout and both layoutt
-  layouts, at the slow corner (+0.198, +0.172 and +0.177 ns).
+- Hold repair still inserts 15,053 (stream) and 16,487 (packet) buffers in
+  the layout build and 16,599 and 17,778 in the layoutt build (`make pnr`,
+  `make pnr TIERS=4`), aiming 0.25 ns past zero. The kit has no flip-flop
+  with an enable, so synthesis turns register enables into clock gates
+  (`sg13g2_lgcp_1`), which took the count down from about 34,000. The report
+  of the paths before repair (`build/pnr/<variant>/4_hold_before_repair.txt`)
+  shows where the rest go. At the fast corner 6,700 to 8,200 endpoints are
+  register-to-register stages with no logic between, and 2,900 to 3,600 are
+  fed by the reset port, which needs padding because the clock tree's delay
+  differs by about 1 ns between the corners and one minimum input delay
+  cannot match both.
+- The hold slack of the layouts is positive but under the repair margin of
+  0.25 ns at the fast corner (layout +0.130 ns stream and +0.115 ns packet,
+  layoutt +0.155 and +0.149 ns). The margin was 0.2 ns until the four-beam
+  stream layout kept one SRAM address pin 0.013 ns short of zero at the slow
+  corner with it.
 
 ### Four-beam build
 
