@@ -232,10 +232,15 @@ tiered rows in `dv/tests/tests_tiers.txt`. Each step's log and time are kept
 in `build/ci/`, and a failing step fails the run. The split is argued in
 *Verification*, section *Continuous integration*, with an estimate of about 25
 minutes on an idle 8-core machine from timed samples, made before the
-tiered rows were added. A whole run of `.ci/run` on a clean clone of this
-tree with an empty HOME took 38 minutes (2,298 s) on an 8-core machine with
-no other jobs. Its longest step was `make coverage` (2,297 s), then formal
-(1,143 s) and the tiered list under the simulator (926 s). The tools behind
+tiered rows were added. A whole run of `.ci/run` on a clean clone of the
+tree before the tiered search, with an empty HOME, passed in 26 minutes on
+an idle 8-core machine (250 Verilator rows). A whole run on a clean clone of
+this tree with an empty HOME passed in 46 minutes (2,765 s) on an 8-core
+machine that was also running a layout and an equivalence proof. Its longest
+step was `make coverage` (2,765 s, 365 rows), then formal (1,356 s) and the
+tiered list under the simulator (849 s), and `build/` peaked at 1.2 GB. Each
+step removes its large intermediates once its results are taken, and the
+run prints the peak disk use of `build/`. The tools behind
 these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
@@ -286,9 +291,9 @@ requantization dither.
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
 | full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.001 ns to spare, 312,697 cells, 80,169 flops, 55 macros; packet 0.24 ns to spare, 336,894 cells, 87,148 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
-| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +0.562 / +3.237 ns, hold +0.115 / +0.092 ns, 0 DRC, 0 unrouted, 325,664 cells, 25 macros, 74% utilization; packet: setup +1.197 / +3.582 ns, hold +0.232 / +0.106 ns, 0 DRC, 0 unrouted, 351,730 cells, 27 macros, 79% utilization (56 and 59 minutes side by side with `JOBS=4` on a loaded machine) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet equivalent | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| hold buffers inserted in the layout4 build | none set by the requirements | stream 24,384, packet 26,188 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream, second attempt: setup +0.388 / +3.177 ns, hold +0.061 / +0.099 ns, 0 DRC, 0 unrouted, 347,970 cells, 25 macros, 75% utilization (the first, with a hold repair margin of 0.2 ns, ended at -0.013 ns hold at the slow corner); packet: setup +1.221 / +3.514 ns, hold +0.281 / +0.134 ns, 0 DRC, 0 unrouted, 375,695 cells, 27 macros, 81% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet not shown: its proof was still running after 88 of its 120 minutes, beside other jobs, when work stopped, so no verdict stands | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| hold buffers inserted in the layout4 build | none set by the requirements | stream 29,926, packet 31,562 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.2% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 | four-beam packet random draws, seeds 41 to 80 | every record, trigger and counter as the model gives them | 40 of 40 pass, and 40 of 40 stream draws of the same seeds | `make test VARIANT=pkt BEAMS=4 TEST=top_random SEED=n` |
@@ -385,12 +390,14 @@ than 2^31 samples.
 - If the held records of the clusterer span more than half the 32-bit sample
   time circle, the wrap-safe order is no longer consistent. That needs a storm
   of more than 2^31 samples.
-- The reorder-window proof at window 4 took 514 s of processor time and 10
-  to 40 minutes of wall time on a loaded machine.
-- CI should take about half an hour, and a whole run of `.ci/run` on this
-  tree took 38 minutes on an otherwise idle 8-core machine. Line and branch
-  coverage under Verilator, which builds and runs every bench and every
-  top-level row of the three lists, takes the whole run on its own.
+- The reorder-window proof at window 4 took 6.3 minutes of processor time
+  with the restart reach.
+- CI should take about half an hour. A whole run of `.ci/run` on this tree
+  took 46 minutes on an 8-core machine that was also running a layout and
+  an equivalence proof, and it has not been timed on an idle machine since
+  the tiered rows were added. Line and branch coverage under Verilator,
+  which builds and runs every bench and every top-level row of the three
+  lists, takes the whole run on its own.
 - The assertion `a_load_zero_fv` of the packet window's settings
   (`igz_prx_settings`) checks registers that are not reset, so it fires for a cycle after a power-up reset
   shorter than four cycles. A fill decision needs them only once the hold
@@ -460,11 +467,15 @@ than 2^31 samples.
 - Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
   on the model's hits, not on the records of a tie.
 - Planted fault 39 is waived on reasoning alone.
-- The layout4 builds are denser than the single-beam layouts (74% and 79%
-  utilization on the same die) and need 24,384 (stream) and 26,188 (packet)
-  hold buffers. Their hold slack is positive but under the flow's 0.2 ns
-  margin at the fast corner (+0.092 and +0.106 ns) and, for the stream
-  layout, at the slow corner (+0.115 ns).
+- The layout4 builds are denser than the single-beam layouts (75% and 81%
+  utilization on the same die) and need 29,926 (stream) and 31,562 (packet)
+  hold buffers. Their hold slack is positive but under the repair margin of
+  0.25 ns at the fast corner (+0.099 and +0.134 ns) and, for the stream
+  layout, at the slow corner (+0.061 ns). The stream layout needed a second
+  attempt, with the margin raised from 0.2 ns. The equivalence proof of the
+  routed packet layout4 netlist on the final RTL has no verdict: it was still
+  running after 88 of its 120 minutes when work stopped. An earlier packet
+  layout4 netlist, of the first four-beam RTL, was proved equivalent.
 
 ### Tiered build
 
