@@ -793,12 +793,14 @@ neither applies nor clears. While ``BUSY``, every write to the plan,
      - ``FE_DST_IP``
      - RW
      - 0
-     - packet variant: destination IPv4 address
+     - destination IPv4 address of the packet top. On the stream top it is
+       stored and unused.
    * - 0x0B0
      - ``FE_DST_PORT``
      - RW
      - 0
-     - packet variant: [15:0] destination UDP port
+     - [15:0] destination UDP port of the packet top. On the stream top it
+       is stored and unused.
    * - 0x0C0-0x0DC
      - ``DEAD[0..7]``
      - RO
