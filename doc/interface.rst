@@ -390,6 +390,12 @@ order:
    total length.
 10. ``PKT_PAYLOAD``: wrong magic, version or channel count.
 
+A write of ``FE_DST_IP`` or ``FE_DST_PORT`` that takes effect in cycle ``c``
+(see *Access timing*) is used for the beats taken in cycle ``c + 1`` and
+later. Address bytes 30-31 come in beat 3, and bytes 32-33 and the port in
+beat 4, so a frame whose beat 3 is taken by cycle ``c`` and beat 4 after it
+is checked against the old upper half of the address and the new rest.
+
 Every frame counts in ``PKT_FRAMES``. Bytes after the IPv4 total length
 (Ethernet padding, or a frame check sequence the MAC passes on) are ignored.
 A frame that passes every check is valid, and its sequence number is then
