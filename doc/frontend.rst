@@ -199,8 +199,7 @@ plus the set ``tkeep`` bits). In the next cycle the length limits and the
 field flags form a vector of failed rules, and in the cycle after that the
 first failed rule, in the order of the interface, selects the ``PKT_*`` pulse.
 The decision leaves the parser exactly four cycles after the cycle in which
-the last beat is taken, and the window takes this ``o_done`` cycle as the
-cycle of the last beat. The next frame changes its first field flag two
+the last beat is taken. The next frame changes its first field flag two
 cycles after the flags are read, so frames of one beat each, back to back,
 are all decided. Length rule 9 tests the length against ``58 + NCHAN``. A
 frame whose total length field differs from ``44 + NCHAN`` already fails that
@@ -303,8 +302,8 @@ window. At ``BEAMS = 4`` one copy serves the four windows.
 Decisions
 ~~~~~~~~~
 
-The window takes the ``o_done`` cycle as the cycle of the last beat. The
-parser outputs are registered in the cycle after it, the difference ``s - E``
+``o_done`` comes four cycles after the last beat. The parser outputs are
+registered in the cycle after it, the difference ``s - E``
 and the match with the open resynchronization run are formed in the next, and
 the decision is taken two cycles after ``o_done``. Every valid packet is
 classified in this fixed time, whatever the window is releasing. A valid
@@ -339,7 +338,10 @@ by one per cycle, and at zero it is reloaded with ``FE_PERIOD - 1`` while a
 period is owed. Every event that moves ``E`` sets both parts in the cycle
 after it, from the table below, so the due-time rule of the interface needs
 no multiplier. Here ``t`` is the decision or fill cycle and ``m`` is the
-number of numbers sent on.
+number of numbers sent on. The window runs six cycles behind the ports. A
+packet whose last beat is taken in cycle ``L`` is decided in cycle ``L + 6``,
+and the fill for a deadline ``d`` of the interface is made in cycle ``d + 6``
+or later, so each deadline of the table is the interface's plus six cycles.
 
 .. list-table:: Deadline of the new ``E``
    :header-rows: 1
@@ -368,8 +370,8 @@ number of numbers sent on.
 A fill is made at the deadline of ``E``, or later when it has to wait, and
 its row counts from the cycle in which it is made. Held numbers
 sent along with ``E`` keep the chain of due times one period apart, and only a
-slide or a resynchronization makes their send time the due time. The timer
-and the count are loaded only at these events and at each period owed, so a
+slide or a resynchronization takes the due time from the last beat of its
+own packet. The timer and the count are loaded only at these events and at each period owed, so a
 write of the settings never changes a load already made. The sums of the
 hold-timeout settings are formed over four register stages, so a write of
 ``FE_PERIOD`` or ``FE_TIMEOUT`` reaches the loads four cycles after the
@@ -388,10 +390,11 @@ which
   every decision that sends a packet as data, and
 * fewer than 32,768 fills wait at the end of the release queue.
 
-A packet whose ``o_done`` comes up to two cycles after the deadline is
-therefore still classified first. While a fill waits, the deadline stays at
-the current cycle, so the next fill follows one ``FE_PERIOD`` after the one
-that is finally made. As on the stream input, a fill made while later numbers
+A packet whose ``o_done`` comes in the cycle of the deadline or in the two
+cycles before it, that is whose last beat comes at the interface's deadline
+or up to two cycles after it, is therefore still classified first. While a
+fill waits, the deadline stays at the current cycle, so the next fill follows
+one ``FE_PERIOD`` after the one that is finally made. As on the stream input, a fill made while later numbers
 are held releases them at once.
 
 The count ``wd_run`` of ``igz_fill_limit`` is also the ``R`` of the late rule.

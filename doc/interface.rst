@@ -537,9 +537,11 @@ The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
 stopped at its limit, the next packet that arrives as ``E`` is due at its
 arrival as above. Numbers that leave the window by a slide or a
-resynchronization, and the held numbers sent at once behind them, take their
-send time as due time, so the next ``E`` is due one ``FE_PERIOD`` after that
-send. With ``FE_PERIOD = 0`` there is no hold timeout.
+resynchronization, and the held numbers sent at once behind them, take the
+cycle of the last beat of the packet that set off the slide or
+resynchronization as their due time, so the next ``E`` is due one
+``FE_PERIOD`` after that cycle. With ``FE_PERIOD = 0`` there is no hold
+timeout.
 
 A write of ``FE_PERIOD`` or ``FE_TIMEOUT`` never moves a deadline that is
 already counting, as on the stream input. The deadline of ``E`` is reached
