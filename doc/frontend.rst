@@ -219,9 +219,9 @@ made only when
 
 There is no second attempt. A frame that finds no free slot runs on to its
 decision with ``o_done_claimed`` low, and the window counts it as
-``PKT_FULL`` if it is valid. The claim does not wait for the MAC error, the
-frame length or the checksum, so a frame that fails only those holds its
-slot until the window frees it at the decision.
+``PKT_FULL`` if it is valid and to be held. The claim does not wait for the
+MAC error, the frame length or the checksum, so a frame that fails only
+those holds its slot until the window frees it at the decision.
 
 Payload word ``k`` (channels ``8k`` to ``8k+7``) is made of bytes ``58+8k`` to
 ``65+8k``, that is the upper six bytes of beat ``7+k`` and the lower two of
@@ -793,8 +793,9 @@ when the beam's later spectra arrive.
 Packet front end. The payload's beam id routes a valid frame to its beam's
 reorder window, which has its own 16 payload slots and its own payload RAM. An
 id of ``BEAMS`` or more is checked after the payload checks and dropped as
-``PKT_BEAM``, and such a frame claims no slot. A payload that finds its
-beam's slots full counts in ``PKT_FULL`` and in that beam's ``slot_drop``.
+``PKT_BEAM``, and such a frame claims no slot. A payload to be held that
+finds its beam's slots full counts in ``PKT_FULL`` and in that beam's
+``slot_drop``.
 
 Output. Both front ends send two channels per transfer (channel ``2k`` in
 ``power``, ``2k+1`` in ``power_hi``), ``NCHAN / 2`` transfers per spectrum.

@@ -430,9 +430,13 @@ packet numbered below it that arrives later is handled by the rules below.
    * - any other ``s``
      - resynchronization candidate, dropped
      - ``FE_STRAY``
-   * - a packet to be held finds every slot in use
+   * - a packet to be held (second and third rows, the first after reset,
+       or one that completes a resynchronization run) finds every slot in use
      - dropped, nothing else changes
      - ``PKT_FULL``
+
+A slot is claimed before the number is classified, but a late, duplicate or
+stray packet that finds none still counts as ``FE_LATE`` or ``FE_STRAY``.
 
 A slot is in use from the payload header of the packet written into it until
 the search has read its last channel. The search reads one channel per cycle
@@ -1208,9 +1212,9 @@ counter jump or with a source running faster than the plan allows.
 In the packet variant the payload header's beam id selects the beam. A frame
 whose beam id is ``BEAMS`` or more is dropped after the ``PKT_PAYLOAD``
 checks and counted in ``PKT_BEAM``. Each beam has its own reorder window,
-deadlines, resynchronization run and 16 payload slots, and a payload that
-finds its beam's slots full counts in ``PKT_FULL`` and in that beam's
-``FE_SLOT_DROP``.
+deadlines, resynchronization run and 16 payload slots, and a payload to be
+held that finds its beam's slots full counts in ``PKT_FULL`` and in that
+beam's ``FE_SLOT_DROP``.
 
 Records carry the beam in beat 0 bits 62:61. Each beam has its own 32-record
 candidate FIFO with its own overflow flag, and the FIFOs are read out
