@@ -1413,7 +1413,8 @@ lower regions take at least 768 samples, so tier 3's region is at most
 Registers. The tier block exists only at ``TIERS = 4``. At ``TIERS = 1`` its
 addresses answer DECERR and read zero, and only one tier exists. Its words
 are ``RW plan`` registers, refused while ``BUSY`` as the others are, except
-the read-only words (the largest delays and 0x804). ``BUILD`` reads [11:0]
+the read-only words (the largest delays and 0x804). ``MAX_DELAY`` reads
+tier 0's largest delay. ``BUILD`` reads [11:0]
 ``NCHAN``, [13:12] zero, [15:14] ``TIERS - 1`` and [31:16] ``NDM_MAX``, and ``STATUS`` [23:20] gives the blanking of each tier, with
 ``BLANK`` their OR.
 
@@ -1444,7 +1445,7 @@ the read-only words (the largest delays and 0x804). ``BUILD`` reads [11:0]
      - ``TIER_MAX_DELAY_0``
      - RO
      - 0
-     - [15:0] tier 0's largest delay, as ``MAX_DELAY``
+     - [15:0] tier 0's largest delay, equal to ``MAX_DELAY``
    * - 0x800 + 16k, k = 1..3
      - ``PLAN_NDM_k``
      - RW plan
