@@ -508,12 +508,15 @@ come. The fills made while a cluster waits replace the source's numbers that
 come behind them, so up to ``DECIM x (W + 8)`` real spectra after a pause are
 dropped as late, and a second pulse in them is lost.
 
-Whether a cluster waits is read in the cycle of the packet's decision. A
-cluster opens or fires at the end of a sweep, so the outcome is free for a
-late packet whose decision comes after the last spectrum of that sweep's batch
-has arrived and before 256 cycles after the sweep has ended. Such a packet may
-restart the interval or not. The same holds for a late, duplicate or stray
-spectrum at the stream input.
+Whether a cluster waits is read at the packet's decision, six cycles after
+its last beat. A cluster opens at a hit during a sweep and fires at the end
+of one, so the outcome is free for a late packet whose decision comes after
+the last spectrum of a sweep's batch has arrived and before 256 cycles after
+that sweep has ended. Such a packet may restart the interval or not. The
+same holds for a late, duplicate or stray spectrum at the stream input. The
+same holds for the fill limit of the watchdog, so once the fills in a row
+have reached ``GAP_FILL_MAX`` and ``DECIM x (W + 8)``, a fill due in that
+time may be made or not.
 
 ``R`` is cleared by the decision that sends a packet as data, so a fill that
 sends held numbers along leaves it at zero. It stops at 8,191. While the hold
