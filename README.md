@@ -534,10 +534,11 @@ than 2^31 samples.
   The delay buffer sweeps batches in the order in which they complete,
   which the design review chose (TS-1) because it lets the model follow the
   order of hits without cycle timing. Old-epoch batches still go first.
-- The fullt build meets 10.4 ns by 0.16 ns (stream) in the synthesis
-  estimate, on the clusterer's fire path (`make synth TIERS=4`), against
-  0.51 ns at one tier. The layoutt build has 1.3 ns to spare, but the fullt
-  build has not been placed.
+- The fullt build meets 10.4 ns by 0.03 ns (stream) in the synthesis
+  estimate, on the S/N scale multiplier path (`make synth TIERS=4`), against
+  0.01 ns for the one-tier full build (`make synth`). The layoutt build has
+  1.4 ns to spare (`make pnr TIERS=4`), but the fullt build has not been
+  placed.
 - The base RAM of `COEF x DM0_k` at fullt is 64 words of 448 bits, which
   synthesis maps to seven 256 x 64 macros, so three quarters of their rows
   are unused.
