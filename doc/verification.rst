@@ -319,8 +319,9 @@ interface note leaves a point open, the model reads it as follows:
   resynchronization run, and this holds for the packet that would complete
   one.
 * When a slide moves the window, only the numbers below its new first entry
-  leave it and are due when sent. A held number that is then sent on as
-  ``E`` is due one ``FE_PERIOD`` after its predecessor.
+  leave it, and they are due at the last beat of the packet that set off the
+  slide. A held number that is then sent on as ``E`` is due one
+  ``FE_PERIOD`` after its predecessor.
 * Fills made by a slide or a resynchronization (``FE_GAP_FILL``) do not count
   towards the watchdog limits. A watchdog stopped at its limit starts again
   only when a packet is sent as data, and every way of sending one sets a new
