@@ -390,6 +390,12 @@ order:
    total length.
 10. ``PKT_PAYLOAD``: wrong magic, version or channel count.
 
+A write of ``FE_DST_IP`` or ``FE_DST_PORT`` that takes effect in cycle ``c``
+(see *Access timing*) is used for the beats taken in cycle ``c + 1`` and
+later. Address bytes 30-31 come in beat 3, and bytes 32-33 and the port in
+beat 4, so a frame whose beat 3 is taken by cycle ``c`` and beat 4 after it
+is checked against the old upper half of the address and the new rest.
+
 Every frame counts in ``PKT_FRAMES``. Bytes after the IPv4 total length
 (Ethernet padding, or a frame check sequence the MAC passes on) are ignored.
 A frame that passes every check is valid, and its sequence number is then
@@ -424,9 +430,13 @@ packet numbered below it that arrives later is handled by the rules below.
    * - any other ``s``
      - resynchronization candidate, dropped
      - ``FE_STRAY``
-   * - a packet to be held finds every slot in use
+   * - a packet to be held (second and third rows, the first after reset,
+       or one that completes a resynchronization run) finds every slot in use
      - dropped, nothing else changes
      - ``PKT_FULL``
+
+A slot is claimed before the number is classified, but a late, duplicate or
+stray packet that finds none still counts as ``FE_LATE`` or ``FE_STRAY``.
 
 A slot is in use from the payload header of the packet written into it until
 the search has read its last channel. The search reads one channel per cycle
@@ -498,12 +508,15 @@ come. The fills made while a cluster waits replace the source's numbers that
 come behind them, so up to ``DECIM x (W + 8)`` real spectra after a pause are
 dropped as late, and a second pulse in them is lost.
 
-Whether a cluster waits is read in the cycle of the packet's decision. A
-cluster opens or fires at the end of a sweep, so the outcome is free for a
-late packet whose decision comes after the last spectrum of that sweep's batch
-has arrived and before 256 cycles after the sweep has ended. Such a packet may
-restart the interval or not. The same holds for a late, duplicate or stray
-spectrum at the stream input.
+Whether a cluster waits is read at the packet's decision, six cycles after
+its last beat. A cluster opens at a hit during a sweep and fires at the end
+of one, so the outcome is free for a late packet whose decision comes after
+the last spectrum of a sweep's batch has arrived and before 256 cycles after
+that sweep has ended. Such a packet may restart the interval or not. The
+same holds for a late, duplicate or stray spectrum at the stream input. The
+same holds for the fill limit of the watchdog, so once the fills in a row
+have reached ``GAP_FILL_MAX`` and ``DECIM x (W + 8)``, a fill due in that
+time may be made or not.
 
 ``R`` is cleared by the decision that sends a packet as data, so a fill that
 sends held numbers along leaves it at zero. It stops at 8,191. While the hold
@@ -531,9 +544,11 @@ The watchdog limits on fills in a row are those of the stream input, with
 "accepted spectrum" read as "packet sent as data". When the watchdog has
 stopped at its limit, the next packet that arrives as ``E`` is due at its
 arrival as above. Numbers that leave the window by a slide or a
-resynchronization, and the held numbers sent at once behind them, take their
-send time as due time, so the next ``E`` is due one ``FE_PERIOD`` after that
-send. With ``FE_PERIOD = 0`` there is no hold timeout.
+resynchronization, and the held numbers sent at once behind them, take the
+cycle of the last beat of the packet that set off the slide or
+resynchronization as their due time, so the next ``E`` is due one
+``FE_PERIOD`` after that cycle. With ``FE_PERIOD = 0`` there is no hold
+timeout.
 
 A write of ``FE_PERIOD`` or ``FE_TIMEOUT`` never moves a deadline that is
 already counting, as on the stream input. The deadline of ``E`` is reached
@@ -793,12 +808,14 @@ neither applies nor clears. While ``BUSY``, every write to the plan,
      - ``FE_DST_IP``
      - RW
      - 0
-     - packet variant: destination IPv4 address
+     - destination IPv4 address of the packet top. On the stream top it is
+       stored and unused.
    * - 0x0B0
      - ``FE_DST_PORT``
      - RW
      - 0
-     - packet variant: [15:0] destination UDP port
+     - [15:0] destination UDP port of the packet top. On the stream top it
+       is stored and unused.
    * - 0x0C0-0x0DC
      - ``DEAD[0..7]``
      - RO
@@ -1198,9 +1215,9 @@ counter jump or with a source running faster than the plan allows.
 In the packet variant the payload header's beam id selects the beam. A frame
 whose beam id is ``BEAMS`` or more is dropped after the ``PKT_PAYLOAD``
 checks and counted in ``PKT_BEAM``. Each beam has its own reorder window,
-deadlines, resynchronization run and 16 payload slots, and a payload that
-finds its beam's slots full counts in ``PKT_FULL`` and in that beam's
-``FE_SLOT_DROP``.
+deadlines, resynchronization run and 16 payload slots, and a payload to be
+held that finds its beam's slots full counts in ``PKT_FULL`` and in that
+beam's ``FE_SLOT_DROP``.
 
 Records carry the beam in beat 0 bits 62:61. Each beam has its own 32-record
 candidate FIFO with its own overflow flag, and the FIFOs are read out
@@ -1399,7 +1416,8 @@ lower regions take at least 768 samples, so tier 3's region is at most
 Registers. The tier block exists only at ``TIERS = 4``. At ``TIERS = 1`` its
 addresses answer DECERR and read zero, and only one tier exists. Its words
 are ``RW plan`` registers, refused while ``BUSY`` as the others are, except
-the read-only words (the largest delays and 0x804). ``BUILD`` reads [11:0]
+the read-only words (the largest delays and 0x804). ``MAX_DELAY`` reads
+tier 0's largest delay. ``BUILD`` reads [11:0]
 ``NCHAN``, [13:12] zero, [15:14] ``TIERS - 1`` and [31:16] ``NDM_MAX``, and ``STATUS`` [23:20] gives the blanking of each tier, with
 ``BLANK`` their OR.
 
@@ -1430,7 +1448,7 @@ the read-only words (the largest delays and 0x804). ``BUILD`` reads [11:0]
      - ``TIER_MAX_DELAY_0``
      - RO
      - 0
-     - [15:0] tier 0's largest delay, as ``MAX_DELAY``
+     - [15:0] tier 0's largest delay, equal to ``MAX_DELAY``
    * - 0x800 + 16k, k = 1..3
      - ``PLAN_NDM_k``
      - RW plan
