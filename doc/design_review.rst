@@ -725,3 +725,155 @@ of the plan. A later review of the clusterer found a third (TS-8).
        known issue.
      - ``clus_tier_skip`` (a listed known issue, which fails); the model
        gives the same two records
+
+SK test at the block end
+------------------------
+
+The change that runs the SK test inline on the read-out of a block's last
+spectrum, and holds only the beam whose block ends, was reviewed before its
+RTL by one reviewer with no part in it, from the requirements, the plan of
+the change, *RFI excision*, *Front end and normalization*, the interface
+specification and the test plan. Test names are those of
+``dv/tests/tests4.txt`` and ``dv/tests/tests.txt``. The rows
+``fb_sk_in_step``, ``fb_sk_in_step_off`` and ``fb_sk_in_step_decim1`` run
+four beams in step at the allowed rate and expect no spectrum lost.
+
+We recomputed the rate cost at the full build. A beam's hold now lasts from
+the last sample of its block-end spectrum until that spectrum has been read
+out and its last flag stored, about ``NCHAN`` plus the test pipeline (some 300
+cycles). At the allowed rate a beam's next decimated sample comes 6,144
+cycles after the one before at every ``DECIM`` from 1 to 8, and 1,536 cycles
+after it at the least when the order moves spectra by three quarters of a
+period. ``SK_LOG2M`` only sets how often a hold starts. With four beams in
+step no first sample therefore waits on its own beam, for every ``DECIM`` 1
+to 8 and ``SK_LOG2M`` 4 to 8, and no spectrum is lost, against about 3,100
+cycles of stopped input at every round of block ends today. At one beam the
+next spectrum waits the same 300 cycles only when it follows its block end
+closely, as in ``top_sk_boundary_burst``. A plan switch still waits up to
+300 cycles for another beam's test, once per switch.
+
+We found no fault in these areas:
+
+* Wrong flags. A beam's next spectrum waits until its own last flag is
+  stored, another beam's spectrum reads only its own flags, and each channel
+  of the block-end spectrum is read before its new flag is written. A fill or
+  a spectrum blanked in the mean pipeline never ends a block.
+* Deadlock. A held first sample waits on a test whose spectrum is complete in
+  the buffer and leaves into staging that its batch's credit reserved, and
+  nothing on that path waits for the input of excision, at one beam, at four
+  and across a plan switch.
+* A clear of one beam's flags and a flag write of another beam's test in one
+  cycle. A beam's flags are cleared only by its own first sample of a new
+  block, which waits for its own test, so the two never meet on one beam.
+  A reset in mid-test clears flags, pending tests and block positions
+  together.
+* Flag reads. ``o_sk_flags`` and ``SKFLAG`` still change one channel at a
+  time during a test, and the RTL stays at most one spectrum behind the model.
+  With ``SK_EN`` clear the inline test writes zeros and blocks are counted.
+* The packet variant's slot promise. The only time per block that excision
+  is not ready shrinks from about ``3 NCHAN`` to about ``NCHAN`` cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SK-1
+     - Four beams at DECIM 1 in the order 0 to 3, beam 1 one sample ahead of
+       the others, ``SK_EN`` 1, ``SK_LOG2M`` 4, CW in 8 channels of beam 0.
+       A plan with ``SK_LOG2M`` 8 goes pending so that beam 1's sample at
+       ``t mod 4 = 0`` takes it, and at excision this sample follows beam
+       0's 16th accumulated sample of a block. Beam 1's first sample is taken
+       in the cycle after beam 0's last, before the mean pipeline decides
+       beam 0's block end, so no test is pending and the switch is not held.
+       The plan is copied, and beam 0's test then runs with ``SK_LOG2M`` 8.
+       Its middle term is 16 times too large, so every channel with power
+       fails the upper bound (``SK_HI`` is under 16). ``RFI_SK_FLAG`` counts
+       32 where the model counts 8, and ``SKFLAG`` of beam 0 reads all ones
+       until beam 0's next spectrum, which starts a new block. If the decision
+       reads the new ``M`` the test is skipped and the count is 0. New
+       bounds or ``SK_EN`` 0 give wrong flags the same way.
+     - medium
+     - The spectrum that switches the plan also waits while a possibly
+       block-ending spectrum of any beam is still in the mean pipeline, a
+       few cycles at most. The plan is then fixed from that spectrum's first
+       sample to the end of its test. The check becomes no plan switch while
+       any test is pending or any block-end decision is open.
+     - Not covered. No listed row switches the plan at four beams with SK
+       on, and ``top_sk_plans`` has one beam only. It needs a four-beam row
+       built as the case.
+   * - SK-2
+     - Four beams, beam 0's test pending while its block-end spectrum is
+       read out. In one state of the unit ``o_samp_ready`` must be high when
+       norm offers beam 1's first sample and low when it offers beam 0's, and
+       at a plan switch it depends on the epoch offered. *RFI excision*,
+       section *Flow control*, states that it never depends on the sample
+       offered.
+     - low
+     - Keep the hold as a registered bit per beam and one for the plan
+       switch, and select by the offered beam and epoch, a short path from
+       norm's FIFO register. The note then says that at ``BEAMS = 4`` ready
+       for a first sample depends on its beam and epoch.
+     - the handshake assertions of excision in ``fb_sk_in_step``,
+       ``fb_sk_in_step_decim1`` and ``top_sk_boundary_burst``
+   * - SK-3
+     - Four beams at DECIM 1, full build. Beam 0's spectrum ``n`` ends its
+       block and comes late by nearly a period, so ``n+1`` follows it at
+       once (or beam 0's counter jumps just after ``n`` and its gap fills
+       follow). Beam 0's next sample heads the input of excision and waits
+       about 300 cycles. The samples of beams 1 to 3 wait behind it in
+       norm's FIFO, and norm refuses input once 16 entries are queued, so a
+       beam's block end still stops every beam. At one spectrum per 6,144
+       cycles per beam the stop fits every beam's two slots and no spectrum
+       is lost.
+     - low
+     - None for the rate. The four-beam section of *RFI excision* states
+       the stop. A fill carrying neither ``restart`` nor a new epoch could
+       pass the hold, because every channel of it is excluded and it is
+       never accumulated, but that helps only the gap-fill form.
+     - Not covered at four beams. The in-step rows keep every beam at its
+       spacing, so no first sample there waits on its own beam. It needs a
+       row with one beam's spectrum delayed onto the next across its block
+       end. ``top_sk_boundary_burst`` covers the wait at one beam.
+   * - SK-4
+     - Four beams, beam 3 resynchronizes and its first sample with
+       ``restart`` is taken while beam 0's test is pending, which the change
+       allows (it applies a clear of beam 3 and a flag write of beam 0 in one
+       cycle). The check listed in *RFI excision*, section *Checks in
+       the RTL*, that no plan switch or restart is taken while a test is
+       pending, then fires.
+     - low
+     - The check becomes per beam: no new block of a beam while its own
+       test is pending, and the plan-switch form of SK-1.
+     - Not covered by a row built for it. ``fb_resync`` restarts beam 3, but
+       no block end of another beam is pending then.
+   * - SK-5
+     - These sentences become false. In *RFI excision*, section *Flag rule*:
+       "To hold this rule the unit does not accept the first sample of a new
+       spectrum while a spectrum ahead of it may still end a block" and "The
+       test takes two cycles per channel, so the input stalls for about
+       ``3 NCHAN`` cycles once per block". Section *Flow control*:
+       "``o_samp_ready`` never depends on ``i_samp_valid`` or on the sample
+       offered" (SK-2). Section *Checks in the RTL*: "the SK RAM: the test
+       never overlaps accumulation, and no plan switch or restart is taken
+       while a test is pending" (SK-4). Section *Four beams*: "At a block end
+       the buffer holds its input until the new flags are stored, as for one
+       beam, and this holds every beam's next spectrum for about three
+       ``NCHAN`` cycles" and "the credits at norm's input keep it from
+       costing a spectrum", which is false today as well. In the README's
+       four-beam known issues the item that starts "At an SK block end of
+       any beam". In the README's known issues "an SK test that may start
+       three cycles early" and waiver 7 of the planted faults, which
+       describe the test sequencer, and waiver 39, which says the test reads
+       the sums. Rows 7 and 21 of the planted-fault table sit on the
+       sequencer's interlock and its pending flag, and their lines may go.
+       The fix of SR-5 above, "The input is held while a spectrum that may
+       end a block is in the buffer".
+     - low
+     - Rewrite each with the change. Rows whose line is gone leave the
+       planted-fault table, and a later draw adds rows.
+     - review of the documents with the RTL
