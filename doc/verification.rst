@@ -844,6 +844,53 @@ unchecked beam (see *Four-beam cases*). A beam with a stepping source is
 left unchecked. When the model refuses a draw, the next attempt of the same
 seed is drawn, up to six, and the log names the attempt used.
 
+The in-step bench (``tb_in_step`` in ``dv/tests/targets``) drives the four
+beams at the fastest rate the *Four-beam build* allows, all in step. Every
+round of ``6144 / DECIM`` cycles holds its idle cycles and then one complete
+spectrum of each beam, beams 0 to 3 back to back with no idle cycle between
+them. Each beam's counter starts at a value drawn from the seed and steps by
+one per round, and the powers are Gaussian noise. The plan has ``NDM`` 32,
+``DM0`` 0, ``COEF`` of channel ``c`` equal to ``64 c``, ``SK_LOG2M`` 4 with
+bounds of 0 and 0xFFFF, an ``SNR_THR`` of 127.0 (no hits) and the largest
+storm limits, and it is applied before the input starts. The watchdog is
+off. A run lasts three SK blocks of decimated samples per beam and one
+sample more. The bench then expects every spectrum accepted in every beam,
+no slot drop, fill, late or stray spectrum, ``NORM_SPECTRA`` equal to the
+decimated spectra sent, and ``o_spec_tready`` high throughout. It prints
+the round in which a beam's ``FE_SLOT_DROP`` moves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - build
+     - ``DECIM``, ``SK_EN``
+     - round
+   * - ``fb_sk_in_step``
+     - full4
+     - 8, 1
+     - 768 cycles, spectra in the last 128
+   * - ``fb_sk_in_step_off``
+     - full4
+     - 8, 0
+     - as above
+   * - ``fb_sk_in_step_decim4``
+     - full4
+     - 4, 1
+     - 1,536 cycles, spectra in the last 128
+   * - ``fb_sk_in_step_decim1``
+     - full4
+     - 1, 1
+     - 6,144 cycles, spectra in the first 128, 56 rounds
+   * - ``fb_sk_in_step_test4``
+     - test4 (``tb_in_step_test4``)
+     - 8, 1
+     - 100 cycles, spectra in the last 16
+
+The specification gives the allowed rate for the full build only. The test4
+row takes the round of 100 cycles that ``fb_rate_decim8`` uses at that
+build.
+
 Tiered bench
 ~~~~~~~~~~~~
 

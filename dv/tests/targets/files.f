@@ -4,3 +4,5 @@ dv/tb/igz_tb_cand_sink.sv
 dv/tb/igz_tb_port_checks.sv
 dv/tb/igz_tb_harness.sv
 dv/tests/targets/tb_occupancy.sv
+dv/tests/targets/tb_in_step.sv
+dv/tests/targets/tb_in_step_test4.sv
