@@ -373,13 +373,14 @@ sent along with ``E`` keep the chain of due times one period apart, and only a
 slide or a resynchronization takes the due time from the last beat of its
 own packet. The timer and the count are loaded only at these events and at each period owed, so a
 write of the settings never changes a load already made. The sums of the
-hold-timeout settings are formed over four register stages, so a write of
-``FE_PERIOD`` or ``FE_TIMEOUT`` reaches the loads four cycles after the
-register changes, and writing a nonzero ``FE_PERIOD`` while the watchdog is
-off puts the deadline ``5 + FE_PERIOD + FE_TIMEOUT`` cycles after that.
-``FE_PERIOD - 1``, which a fill and each period owed load, takes only two
-stages, so those loads see a new ``FE_PERIOD`` two cycles earlier than the
-interface allows. This is listed as a known issue.
+hold-timeout settings are formed over four register stages behind the
+register, so a write that takes effect in cycle ``c`` reaches the loads in
+cycle ``c + 5``, and writing a nonzero ``FE_PERIOD`` while the watchdog is
+off loads ``FE_PERIOD + FE_TIMEOUT`` in that cycle, which puts the deadline
+at ``c + 6 + FE_PERIOD + FE_TIMEOUT``. ``FE_PERIOD - 1``, which a fill and
+each period owed load, takes only two stages and reaches its loads in cycle
+``c + 3``. These are window cycles, so at the ports they are the
+``c - 1``, ``c - 3`` and ``c + FE_PERIOD + FE_TIMEOUT`` of the interface.
 
 A timeout fill for ``E`` is made in the first cycle at or after its deadline in
 which

@@ -556,16 +556,18 @@ through a chain of intervals. The first starts at the decision that moves
 ``E``. It lasts ``FE_PERIOD + FE_TIMEOUT`` after an arrival as ``E``, a slide
 or a resynchronization, and ``FE_PERIOD`` after a fill. Each number that the
 chain of due times puts between that decision and ``E`` adds an interval of
-``FE_PERIOD``, which starts when the one before it ends. An interval takes
-the settings in force in the cycle it starts. A new ``FE_TIMEOUT`` is
-therefore not used by the fills of an outage, only from the next arrival as
-``E``, slide or resynchronization. A write that takes effect in cycle ``c``
-is used by the intervals of ``FE_PERIOD + FE_TIMEOUT`` that start in cycle
-``c + 5`` and later, and by the intervals of ``FE_PERIOD`` alone that start in
-cycle ``c + 3`` and later. Writing
-zero to ``FE_PERIOD`` stops the hold timeout from cycle ``c + 5``, and a nonzero
-``FE_PERIOD`` written while it is off sets the deadline of ``E`` to ``c + 6
-+ FE_PERIOD + FE_TIMEOUT``.
+``FE_PERIOD``, which starts when the one before it ends. An interval keeps
+the settings it starts with. A new ``FE_TIMEOUT`` is therefore not used by
+the fills of an outage, only from the next arrival as ``E``, slide or
+resynchronization. A write that takes effect in cycle ``c`` is used by the
+intervals of ``FE_PERIOD + FE_TIMEOUT`` that start in cycle ``c - 1`` and
+later, and by the intervals of ``FE_PERIOD`` alone that start in cycle
+``c - 3`` and later. These cycles count at the last beats, which the window
+handles six cycles later, so a write reaches intervals that start a few
+cycles before it takes effect. Writing zero to ``FE_PERIOD`` stops the hold
+timeout from cycle ``c - 1``, and a nonzero ``FE_PERIOD`` written while it is
+off sets the deadline of ``E`` to ``c + FE_PERIOD + FE_TIMEOUT``, as an
+arrival as ``E`` with its last beat in cycle ``c`` would.
 
 ``FE_TIMEOUT`` trades reorder depth against trigger latency. Within the
 limit that *Latency* gives, a packet may come up to ``DECIM`` positions late
