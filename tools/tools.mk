@@ -39,6 +39,10 @@ SYNTH_RUN = SYNTH_LIBS="$(STD_SLOW_LIB) $(SRAM_SLOW_LIBS)" \
             SYNTH_CLOCK_GATE=$(SYNTH_CLOCK_GATE) \
             gatesyn tools/synth.tcl $(1) $(2) $(4) $(basename $(4)) $(3)
 
+# Worst setup slack of the synthesis estimate: $(1) report folder, $(2) top.
+# It fails on a negative slack, and on a report it cannot read.
+SYNTH_SLACK_CHECK = $(PYTHON) tools/synth_slack.py $(1)/estimate.txt syn/igz_frb.sdc $(2)
+
 # Layout build. Synthesis keeps its inner stages and clock gate hints for the
 # equivalence proof: $(5) is their folder.
 PNR_OPENROAD      = /usr/local/bin/laypnr
