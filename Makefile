@@ -114,11 +114,13 @@ targetst:
 	PYTHONPATH=dv/model $(PYTHON) -m igz_model rfi-target --tiers 4 || code=1; \
 	exit $$code
 
-# FULL-SIZE SYNTHESIS
+# FULL-SIZE SYNTHESIS, failing on negative estimated setup slack
 synth:
 	mkdir -p build/synth
 	$(call SYNTH_RUN,$(TOP),$(FILES),$(PARAMS_full),build/synth/$(TOP)_full$(BUILD_TAG).v) \
 	    2>&1 | tee build/synth/$(TOP)_full$(BUILD_TAG).log
+	$(call SYNTH_SLACK_CHECK,build/synth/$(TOP)_full$(BUILD_TAG),$(TOP)) \
+	    | tee build/synth/$(TOP)_full$(BUILD_TAG)_slack.txt
 
 clean:
 	rm -rf build
