@@ -37,9 +37,11 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 
 # PLACEMENT AND ROUTING
 export PLACE_DENSITY      = 0.60
-# Hold repair aims 0.25 ns past zero. With 0.2 the dense layout4 stream build
-# kept one SRAM address pin 0.013 ns short at the slow corner.
-export HOLD_SLACK_MARGIN  = 0.25
+# Hold repair aims 0.2 ns past the SDC's hold uncertainty, which is the
+# sign-off margin. Extracted wires took back 0.1 to 0.19 ns of the repair's
+# estimated hold slack in the layouts so far.
+export HOLD_SLACK_MARGIN  = 0.2
+export POST_CTS_TCL       = $(IGZ_SYN_DIR)/cts_hold.tcl
 
 # Repairs aim 0.2 ns past the clock because extracted wires came out slower
 # than the global route estimates, by up to 0.18 ns on long macro nets.

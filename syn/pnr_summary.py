@@ -20,7 +20,11 @@ def main():
     route = load_metrics(log_dir, "5_2_route")
     cts = load_metrics(log_dir, "4_1_cts")
     global_route = load_metrics(log_dir, "5_1_grt")
-    hold_buffers = (cts.get("cts__design__instance__count__hold_buffer", 0)
+    cts_hold_buffers = cts.get("cts__design__instance__count__hold_buffer", 0)
+    both_passes = report_dir / "4_cts_hold_buffers.txt"
+    if both_passes.exists():
+        cts_hold_buffers = int(both_passes.read_text().split()[-1])
+    hold_buffers = (cts_hold_buffers
                     + global_route.get("globalroute__design__instance__count__hold_buffer", 0))
 
     signoff = {}
@@ -43,7 +47,13 @@ def main():
     for name, value in rows:
         print(f"{name:26} {value}")
 
+    # Slacks are timed with the SDC's clock uncertainty, which is the sign-off
+    # margin, so any figure under zero fails.
     failures = []
+    for corner in ("slow", "fast"):
+        for check in ("setup_slack", "hold_slack"):
+            if f"{check} {corner}" not in signoff:
+                failures.append(f"no {check} {corner}")
     if route.get("detailedroute__route__drc_errors", 1) != 0:
         failures.append("router DRC violations")
     if signoff.get("unrouted_nets", 1) != 0:
