@@ -5,7 +5,7 @@ set io_min 0.2
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 # Hold keeps the full 0.25 ns as the sign-off margin for on-chip variation
-# between launch and capture branches of the clock tree (18 to 20 levels,
+# between launch and capture branches of the clock tree (18 to 21 levels,
 # thousands of clock gates, about 1.2 ns deep at the fast corner). No derate
 # is set, so this figure is the only hold margin that sign-off applies.
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
