@@ -207,8 +207,8 @@ its scapy.
 | `make coverage` | every unit, top-level and system row of both variants at one and four beams and at four tiers under Verilator with assertions on, the top-level rows from a random start state: their results and the line and branch coverage of the RTL; `TEST=a,b` runs chosen rows |
 | `make model` | the reference model's own tests |
 | `make targets4`, `make targetst` | the S/N and RFI measurements of the model on every beam of the four-beam builds and on every tier of the tiered builds (outside CI) |
-| `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 20 to 63 minutes each, see *Measured results*) |
+| `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros; fails when the worst setup slack of the synthesis estimate is negative or cannot be read |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 10 to 63 minutes each, see *Measured results*); fails on a router DRC violation, an unrouted net, or negative setup or hold slack at either corner |
 | `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top and `TIERS=4` its testt build |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
@@ -244,6 +244,32 @@ run prints the peak disk use of `build/`. The tools behind
 these targets, their versions and commands are in `tools/`
 (`tools/README.rst`).
 
+## Timing sign-off
+
+Synthesis and layout read one constraint file, `syn/igz_frb.sdc`. It has a
+single clock of 10.4 ns, separate minimum and maximum delays on every port,
+and a clock uncertainty of 0.25 ns for setup and for hold. No derate is set,
+so for hold the uncertainty is the whole sign-off margin. It stands for the
+on-chip variation between the launch and capture branches of a clock tree
+of 18 to 21 levels with thousands of clock gates.
+
+- `make synth` fails when the worst setup slack of the synthesis estimate of
+  the layout is below zero, when the estimate was timed at a period other
+  than 10.4 ns, or when the figure cannot be read. The figure goes to
+  `build/synth/<top>_full<tag>_slack.txt`.
+- `make pnr` fails on any router DRC violation or unrouted net, and on any
+  setup or hold slack below zero at the slow or fast corner. The slacks are
+  timed with the uncertainty, so a hold slack of zero still keeps the
+  0.25 ns margin.
+- Hold repair in the layout aims 0.2 ns further (`HOLD_SLACK_MARGIN` in
+  `syn/config.mk`), because the extracted wires take back part of what the
+  repair counted on. After the flow's own repair, `syn/cts_hold.tcl` repeats
+  hold repair with a buffer cap of 40% of the design instead of 20%.
+
+The hold uncertainty was 0.05 ns while the layouts of the tables below were
+run, so their hold figures are 0.2 ns higher than the present constraint
+gives (see *Known issues*).
+
 ## Measured results
 
 Every figure below was measured on the RTL of this README unless its row
@@ -262,9 +288,9 @@ the packet top after the last change to the packet window.
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,568 of 4,576), 98.8% branches (2,035 of 2,059), over 365 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
 | planted faults caught | 30, at most two waived | 57 rows: 46 caught, 9 proved equivalent, 2 waived; four drawn rows left the table (line gone, or the fault does not build) | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.352 / +3.568 ns, hold +0.290 / +0.130 ns, 0 DRC, 0 unrouted, 234,525 cells, 17 macros, 53% utilization; packet: setup +1.330 / +3.496 ns, hold +0.287 / +0.115 ns, 0 DRC, 0 unrouted, 232,627 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream: setup +1.352 / +3.568 ns, hold +0.290 / +0.130 ns, 0 DRC, 0 unrouted, 234,525 cells, 17 macros, 53% utilization; packet: setup +1.330 / +3.496 ns, hold +0.287 / +0.115 ns, 0 DRC, 0 unrouted, 232,627 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | with clock gates and a repair margin of 0.25 ns: stream 15,053, packet 16,487; without clock gates, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | with clock gates, a hold uncertainty of 0.05 ns and a repair margin of 0.25 ns: stream 15,053, packet 16,487; without clock gates, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.01 ns to spare, 222,647 cells, 55,331 flops, 48 macros; packet 0.42 ns to spare, 224,309 cells, 53,820 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (360 spectra, 5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (357 spectra, 2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
@@ -291,7 +317,7 @@ requantization dither.
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
 | full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.001 ns to spare, 312,697 cells, 80,169 flops, 55 macros; packet 0.24 ns to spare, 336,894 cells, 87,148 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
-| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream, second attempt: setup +0.388 / +3.177 ns, hold +0.061 / +0.099 ns, 0 DRC, 0 unrouted, 347,970 cells, 25 macros, 75% utilization (the first, with a hold repair margin of 0.2 ns, ended at -0.013 ns hold at the slow corner); packet: setup +1.221 / +3.514 ns, hold +0.281 / +0.134 ns, 0 DRC, 0 unrouted, 375,695 cells, 27 macros, 81% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream, second attempt: setup +0.388 / +3.177 ns, hold +0.061 / +0.099 ns, 0 DRC, 0 unrouted, 347,970 cells, 25 macros, 75% utilization (the first, with a hold repair margin of 0.2 ns, ended at -0.013 ns hold at the slow corner); packet: setup +1.221 / +3.514 ns, hold +0.281 / +0.134 ns, 0 DRC, 0 unrouted, 375,695 cells, 27 macros, 81% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet not shown: its proof was still running after 88 of its 120 minutes, beside other jobs, when work stopped, so no verdict stands | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 29,926, packet 31,562 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.2% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
@@ -315,7 +341,7 @@ bit-exact tiered cases.
 | RFI test, testt build, four-tier plan, 25 pulses per tier at ideal S/N 15 found | at least 95% | stream 98 of 100, packet (1% loss, 0.5% reordering) 98 of 100 | `make targetst` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make targetst` |
 | fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.03 ns to spare, 284,260 cells, 63,299 flops, 56 macros; packet 0.02 ns to spare, 283,305 cells, 61,779 flops, 57 macros | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
-| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.435 / +3.617 ns, hold +0.370 / +0.155 ns, 0 DRC, 0 unrouted, 289,144 cells, 19 macros, 62% utilization; packet: setup +1.537 / +3.548 ns, hold +0.322 / +0.149 ns, 0 DRC, 0 unrouted, 302,406 cells, 20 macros, 64% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream: setup +1.435 / +3.617 ns, hold +0.370 / +0.155 ns, 0 DRC, 0 unrouted, 289,144 cells, 19 macros, 62% utilization; packet: setup +1.537 / +3.548 ns, hold +0.322 / +0.149 ns, 0 DRC, 0 unrouted, 302,406 cells, 20 macros, 64% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | hold buffers inserted in the layoutt build | none set by the requirements | stream 16,599, packet 17,778 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | synthesized testt build of the stream top from unknown values | every control output known out of reset, one tiered case passes | 9 of 9 control outputs known from reset release, `tier_pulse_each` passes (2,400 spectra, 4 records, 4 triggers) | `make gls TIERS=4` |
@@ -409,22 +435,35 @@ than 2^31 samples.
   from seed 105, stripped of its short and long spectra and of its counter
   reads, read `NORM_SPECTRA` one high after the clear. The counter reads that
   follow the settle reads give the margin in the drawn cases.
-- Hold repair still inserts 15,053 (stream) and 16,487 (packet) buffers in
+- The layout figures in the tables were timed with a hold uncertainty of
+  0.05 ns. Against the present 0.25 ns every one of the six layouts misses
+  hold, by 0.045 to 0.085 ns at the fast corner in the layout and layoutt
+  builds and by 0.066 (packet, fast) and 0.139 ns (stream, slow) in the
+  layout4 builds.
+  They have not been run again under the present constraint. Two trial
+  layouts of the stream top under it, on the RTL at a1d76ad, met it: the
+  layout build with hold +0.350 / +0.030 ns (slow / fast) and the layout4
+  build with +0.456 / +0.082 ns, with setup +1.117 / +3.493 ns and
+  +0.652 / +3.317 ns, no router DRC and every net routed (`make pnr`,
+  `make pnr BEAMS=4`).
+- Hold repair inserts many buffers. With a hold uncertainty of 0.05 ns and
+  a repair margin of 0.25 ns it took 15,053 (stream) and 16,487 (packet) in
   the layout build and 16,599 and 17,778 in the layoutt build (`make pnr`,
-  `make pnr TIERS=4`), aiming 0.25 ns past zero. The kit has no flip-flop
-  with an enable, so synthesis turns register enables into clock gates
-  (`sg13g2_lgcp_1`), which took the count down from about 34,000. The report
-  of the paths before repair (`build/pnr/<variant>/4_hold_before_repair.txt`)
-  shows where the rest go. At the fast corner 6,700 to 8,200 endpoints are
-  register-to-register stages with no logic between, and 2,900 to 3,600 are
-  fed by the reset port, which needs padding because the clock tree's delay
-  differs by about 1 ns between the corners and one minimum input delay
-  cannot match both.
-- The hold slack of the layouts is positive but under the repair margin of
-  0.25 ns at the fast corner (layout +0.130 ns stream and +0.115 ns packet,
-  layoutt +0.155 and +0.149 ns). The margin was 0.2 ns until the four-beam
-  stream layout kept one SRAM address pin 0.013 ns short of zero at the slow
-  corner with it.
+  `make pnr TIERS=4`). Under the present constraint the trial layouts took
+  25,530 (layout) and 44,331 (layout4), all in the flow's own repairs,
+  because the second repair of `syn/cts_hold.tcl` found nothing left. The
+  kit has no flip-flop with an enable, so synthesis turns register enables
+  into clock gates (`sg13g2_lgcp_1`), which took the count down from about
+  34,000. The report of the paths before repair
+  (`build/pnr/<variant>/4_hold_before_repair.txt`) shows where the rest go.
+  At the fast corner 6,700 to 8,200 endpoints are register-to-register
+  stages with no logic between, and 2,900 to 3,600 are fed by the reset
+  port, which needs padding because the clock tree's delay differs by about
+  1 ns between the corners and one minimum input delay cannot match both.
+- The hold repair ends short of its aim. It aims 0.2 ns past the
+  constraint, and the trials ended 0.12 ns (layout4) and 0.17 ns (layout)
+  short of that at the fast corner, from the difference between the wires
+  it estimates and those extracted after routing.
 
 ### Four-beam build
 
@@ -468,14 +507,16 @@ than 2^31 samples.
   on the model's hits, not on the records of a tie.
 - Planted fault 39 is waived on reasoning alone.
 - The layout4 builds are denser than the single-beam layouts (75% and 81%
-  utilization on the same die) and need 29,926 (stream) and 31,562 (packet)
-  hold buffers. Their hold slack is positive but under the repair margin of
-  0.25 ns at the fast corner (+0.099 and +0.134 ns) and, for the stream
-  layout, at the slow corner (+0.061 ns). The stream layout needed a second
-  attempt, with the margin raised from 0.2 ns. The equivalence proof of the
-  routed packet layout4 netlist on the final RTL has no verdict: it was still
-  running after 88 of its 120 minutes when work stopped. An earlier packet
-  layout4 netlist, of the first four-beam RTL, was proved equivalent.
+  utilization on the same die) and needed 29,926 (stream) and 31,562
+  (packet) hold buffers with a hold uncertainty of 0.05 ns. Timed with the
+  present 0.25 ns their hold slack is negative (stream -0.139 ns slow and
+  -0.101 ns fast, packet -0.066 ns fast), so both miss sign-off until they
+  are run again. The stream trial under the present constraint met it with
+  44,331 hold buffers and 77% utilization (see above). The equivalence
+  proof of the routed packet layout4 netlist on the final RTL has no
+  verdict: it was still running after 88 of its 120 minutes when work
+  stopped. An earlier packet layout4 netlist, of the first four-beam RTL,
+  was proved equivalent.
 
 ### Tiered build
 
