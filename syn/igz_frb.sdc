@@ -18,7 +18,7 @@ set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
 # The reset port drives thousands of registers directly, and its buffer tree
-# is built only in the layout, so the port arrives at half a cycle.
+# is built only in the layout. The block gets half a cycle for that tree.
 set_input_delay -clock clk -max [expr {0.50 * $clock_period}] [get_ports i_rst_n]
 set_input_delay -clock clk -min $io_min [get_ports i_rst_n]
 
