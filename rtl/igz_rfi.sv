@@ -75,6 +75,7 @@ module igz_rfi
     logic signed [OFFSET_W-1:0] offset;
     logic                       accumulate;
     logic                       block_first;
+    logic                       block_last;
   } attr_t;
 
   // ACTIVE PLAN
@@ -107,6 +108,9 @@ module igz_rfi
   logic [NCHAN-2:0] excluded_vec_r;  // channels after the current one
   logic excluded_now;
   logic write_blocked;
+  logic end_ahead;
+  logic beam_held;
+  logic switch_held;
   logic start_allowed;
   logic wr_bank_r;
   logic [CHAN_BITS-1:0] wr_chan_r;
@@ -159,13 +163,11 @@ module igz_rfi
   logic [BLOCK_W-1:0] block_count_r[BEAMS];
   logic [BLOCK_W-1:0] last_block_base;
 
-  // SK TEST HANDSHAKE
-  logic test_pending_r;
-  beam_t test_beam_r;
-  logic test_sent_r;
-  logic test_start;
-  logic test_busy;
+  // SK TEST PER BEAM
+  logic [BEAMS-1:0] test_pending_r;
   logic test_done;
+  beam_t test_done_beam;
+  beam_idx_t done_beam;
   logic flag_ev;
   logic impulse_ev_r;
 
@@ -253,9 +255,16 @@ module igz_rfi
   assign write_blocked = full_r[wr_bank_r] &&
       !(rd_active_r && (rd_bank_r == wr_bank_r) && (wr_chan_r < rd_chan_r));
 
-  // A new spectrum waits while the one ahead may end an SK block, so it is
-  // always excluded with the flags of its own block.
-  assign start_allowed = !test_pending_r && !(mean_busy && may_end_r);
+  // A new spectrum waits while a spectrum of its own beam ahead may end an SK
+  // block, so it is always excluded with the flags of its own block. A plan
+  // switch waits for every beam, because the test reads the active plan. The
+  // hold reads the offered beam and epoch, so it applies only to a sample on offer.
+  assign end_ahead = mean_busy && may_end_r;
+  assign beam_held = test_pending_r[beam_index(
+      i_samp.beam
+  )] || (end_ahead && (pend_beam == in_beam));
+  assign switch_held = plan_switch && ((|test_pending_r) || end_ahead);
+  assign start_allowed = !i_samp_valid || !(beam_held || switch_held);
 
   assign o_samp_ready = live_r && !write_blocked && (!in_first || start_allowed);
 
@@ -452,30 +461,26 @@ module igz_rfi
       attr_r[mean_bank_r].offset <= pend_zerodm_en_r ? offset : '0;
       attr_r[mean_bank_r].accumulate <= accumulate;
       attr_r[mean_bank_r].block_first <= (block_base == '0);
+      attr_r[mean_bank_r].block_last <= block_end;
     end
   end
 
   // ==========================================================================
   // SPECTRAL KURTOSIS
   // ==========================================================================
-  // The test starts once the block's last spectrum has been read out
-  assign test_start = test_pending_r && !test_sent_r && !rd_go && !rd1_valid_r && !rd2_valid_r;
+  // A beam's test is pending from its block end until its last flag is stored
+  assign done_beam = beam_index(test_done_beam);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      test_pending_r <= 1'b0;
-      test_sent_r <= 1'b0;
+      test_pending_r <= '0;
     end else begin
-      if (mean3_valid_r && block_end) begin
-        test_pending_r <= 1'b1;
-        test_beam_r <= header_pend_r.beam;
-      end else if (test_done) begin
-        test_pending_r <= 1'b0;
-      end
-      if (test_start) begin
-        test_sent_r <= 1'b1;
-      end else if (test_done) begin
-        test_sent_r <= 1'b0;
+      for (int unsigned beam = 0; beam < BEAMS; beam++) begin
+        if (mean3_valid_r && block_end && (pend_beam == beam_idx_t'(beam))) begin
+          test_pending_r[beam] <= 1'b1;
+        end else if (test_done && (done_beam == beam_idx_t'(beam))) begin
+          test_pending_r[beam] <= 1'b0;
+        end
       end
     end
   end
@@ -491,14 +496,13 @@ module igz_rfi
       .i_acc_beam   (rd2_attr.header.beam),
       .i_acc_power  (word_r.power),
       .i_acc_first  (rd2_attr.block_first),
-      .i_test_start (test_start),
-      .i_test_beam  (test_beam_r),
+      .i_acc_last   (rd2_attr.block_last),
       .i_sk_en      (sk_en_r),
       .i_sk_log2m   (sk_log2m_r),
       .i_sk_lo      (sk_lo_r),
       .i_sk_hi      (sk_hi_r),
-      .o_test_busy  (test_busy),
       .o_test_done  (test_done),
+      .o_done_beam  (test_done_beam),
       .i_flags_clear(in_accept && in_first && new_block),
       .i_clear_beam (i_samp.beam),
       .o_flags      (sk_flags),
@@ -666,9 +670,16 @@ module igz_rfi
       mean3_valid_r |-> (mean_wide >= -128) && (mean_wide <= 112));
   a_start_after_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_accept && in_first |-> !test_pending_r && !test_busy && !(mean_busy && may_end_r));
-  a_no_read_during_test :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_busy |-> !rd_issue);
+      in_accept && in_first |->
+      !test_pending_r[in_beam] && !(end_ahead && (pend_beam == in_beam)));
+  a_switch_with_no_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_accept && in_first && plan_switch |-> (test_pending_r == '0) && !end_ahead);
+  a_one_test_per_beam :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mean3_valid_r && block_end |-> !test_pending_r[pend_beam]);
+  a_done_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_done |-> test_pending_r[done_beam]);
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(handshake));
   a_ready_low_in_reset :
@@ -678,7 +689,7 @@ module igz_rfi
 
   c_block_end_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_samp_valid && !o_samp_ready && in_first && test_pending_r);
+      i_samp_valid && !o_samp_ready && in_first && test_pending_r[in_beam]);
   c_refill_behind_reader :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) buf_wr_en && full_r[wr_bank_r]);
   c_nothing_left :
@@ -686,6 +697,12 @@ module igz_rfi
       in_accept && in_last && !header_in_r.fill && (num_nxt == '0));
   c_impulse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) mean3_valid_r && blank);
+
+  if (BEAMS > 1) begin : g_beam_cover
+    c_other_beam_in_test :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_accept && in_first && (test_pending_r != '0) && !test_pending_r[in_beam]);
+  end
 `endif
 
 endmodule

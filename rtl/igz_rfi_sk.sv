@@ -1,4 +1,4 @@
-// Generalized spectral kurtosis sums, block-end test and flags of the RFI excision unit.
+// Generalized spectral kurtosis sums, inline block-end test and flags of the RFI excision unit.
 module igz_rfi_sk
   import igz_pkg::*;
 #(
@@ -14,15 +14,14 @@ module igz_rfi_sk
     input  beam_t                     i_acc_beam,
     input  dpower_t                   i_acc_power,
     input  logic                      i_acc_first,    // first spectrum of the block
-    // BLOCK-END TEST
-    input  logic                      i_test_start,
-    input  beam_t                     i_test_beam,
+    input  logic                      i_acc_last,     // last spectrum of the block
+    // BLOCK-END TEST, SETTINGS STEADY WHILE A TEST RUNS
     input  logic                      i_sk_en,
     input  logic    [            3:0] i_sk_log2m,
     input  logic    [           15:0] i_sk_lo,        // unsigned 4.12
     input  logic    [           15:0] i_sk_hi,        // unsigned 4.12
-    output logic                      o_test_busy,
     output logic                      o_test_done,
+    output beam_t                     o_done_beam,
     // FLAGS
     input  logic                      i_flags_clear,
     input  beam_t                     i_clear_beam,
@@ -40,7 +39,7 @@ module igz_rfi_sk
   localparam int unsigned PROD_W = SQ_W + BOUND_W;
   localparam int unsigned MS2_W = S2_W + BOUND_FRAC + LOG2M_MAX;
   localparam int unsigned PSQ_W = 2 * DPOWER_W;
-  localparam int unsigned HALF_W = S1_W;  // S1^2 is split into two halves for the multiplier
+  localparam int unsigned HALF_W = S1_W;  // S1^2 is split into two halves for the multipliers
   localparam int unsigned PART_W = HALF_W + BOUND_W;
   localparam int unsigned BEAM_IDX_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
   localparam int unsigned SUMS_ADDR_W = $clog2(BEAMS * NCHAN);
@@ -75,52 +74,52 @@ module igz_rfi_sk
   beam_t                     acc4_beam_r;
   dpower_t                   acc1_power_r;
   logic                      acc1_first_r;
+  logic                      acc1_last_r;
   logic                      acc2_valid_r;
   logic    [  CHAN_BITS-1:0] acc2_chan_r;
   dpower_t                   acc2_power_r;
   logic                      acc2_first_r;
+  logic                      acc2_last_r;
   logic                      acc3_valid_r;
   logic    [  CHAN_BITS-1:0] acc3_chan_r;
   logic    [       S1_W-1:0] acc3_s1_r;
   logic    [       S2_W-1:0] acc3_s2_base_r;
   logic    [      PSQ_W-1:0] acc3_power_sq_r;
+  logic                      acc3_last_r;
   logic                      acc4_valid_r;
   logic    [  CHAN_BITS-1:0] acc4_chan_r;
   sums_t                     acc4_sums_r;
-  logic                      acc_busy;
-
-  // TEST SEQUENCER
-  logic                      test_pending_r;
-  logic                      test_run_r;
-  logic                      test_phase_r;
-  logic    [  CHAN_BITS-1:0] test_issue_chan_r;
-  logic                      test_issue_done_r;
-  logic                      test_issue;
-  logic                      test_begin;
-  logic                      sk_en_r;
-  logic    [            3:0] sk_log2m_r;
-  logic    [    BOUND_W-1:0] sk_lo_r;
-  logic    [    BOUND_W-1:0] sk_hi_r;
-  beam_t                     test_beam_r;
+  logic                      acc4_last_r;
 
   // TEST PIPELINE
+  logic                      test_in;
   logic                      test1_valid_r;
   logic                      test2_valid_r;
   logic                      test3_valid_r;
   logic                      test4_valid_r;
-  logic                      test5_valid_r;
-  logic                      test6_valid_r;
+  beam_t                     test1_beam_r;
+  beam_t                     test2_beam_r;
+  beam_t                     test3_beam_r;
+  beam_t                     test4_beam_r;
+  logic    [  CHAN_BITS-1:0] test1_chan_r;
+  logic    [  CHAN_BITS-1:0] test2_chan_r;
+  logic    [  CHAN_BITS-1:0] test3_chan_r;
+  logic    [  CHAN_BITS-1:0] test4_chan_r;
   logic    [       SQ_W-1:0] sq_r;
-  logic    [      MS2_W-1:0] ms2_r;
-  logic    [      MS2_W-1:0] ms2_hold_r;
-  logic    [    BOUND_W-1:0] mul_bound_r;
-  logic    [     PART_W-1:0] part_high_r;
-  logic    [     PART_W-1:0] part_low_r;
-  logic    [     PROD_W-1:0] prod_r;
+  logic    [      MS2_W-1:0] test1_ms2_r;
+  logic    [      MS2_W-1:0] test2_ms2_r;
+  logic    [      MS2_W-1:0] test3_ms2_r;
+  logic    [     PART_W-1:0] lo_high_r;
+  logic    [     PART_W-1:0] lo_low_r;
+  logic    [     PART_W-1:0] hi_high_r;
+  logic    [     PART_W-1:0] hi_low_r;
+  logic    [     PROD_W-1:0] prod_lo_r;
+  logic    [     PROD_W-1:0] prod_hi_r;
   logic                      lo_ok_r;
-  logic                      in_bounds;
+  logic                      hi_ok_r;
+
+  // FLAGS
   logic                      flag_new;
-  logic    [  CHAN_BITS-1:0] flag_chan_r;
   logic                      flag_last;
   logic    [BEAMS*NCHAN-1:0] flags_r;
   logic                      flag_ev_r;
@@ -142,13 +141,9 @@ module igz_rfi_sk
       .o_rd_data(ram_rd_data)
   );
 
-  assign ram_rd_en = i_acc_valid || test_issue;
-  assign ram_rd_addr = test_issue ? sums_addr(
-      test_beam_r, test_issue_chan_r
-  ) : sums_addr(
-      i_acc_beam, i_acc_chan
-  );
-  assign ram_wr_en = acc4_valid_r;
+  assign ram_rd_en   = i_acc_valid;
+  assign ram_rd_addr = sums_addr(i_acc_beam, i_acc_chan);
+  assign ram_wr_en   = acc4_valid_r;
   assign ram_wr_addr = sums_addr(acc4_beam_r, acc4_chan_r);
   assign ram_wr_data = acc4_sums_r;
 
@@ -182,129 +177,87 @@ module igz_rfi_sk
     acc4_beam_r <= acc3_beam_r;
     acc1_power_r <= i_acc_power;
     acc1_first_r <= i_acc_first;
+    acc1_last_r <= i_acc_last;
 
     acc2_chan_r <= acc1_chan_r;
     acc2_power_r <= acc1_power_r;
     acc2_first_r <= acc1_first_r;
+    acc2_last_r <= acc1_last_r;
 
     // The first spectrum of a block starts the sums afresh
     acc3_chan_r <= acc2_chan_r;
     acc3_s1_r <= (acc2_first_r ? '0 : sums_r.s1) + S1_W'(acc2_power_r);
     acc3_s2_base_r <= acc2_first_r ? '0 : sums_r.s2;
     acc3_power_sq_r <= acc2_power_r * acc2_power_r;
+    acc3_last_r <= acc2_last_r;
 
     acc4_chan_r <= acc3_chan_r;
     acc4_sums_r.s1 <= acc3_s1_r;
     acc4_sums_r.s2 <= acc3_s2_base_r + S2_W'(acc3_power_sq_r);
-  end
-
-  assign acc_busy   = acc1_valid_r || acc2_valid_r || acc3_valid_r || acc4_valid_r;
-
-  // ==========================================================================
-  // TEST SEQUENCER
-  // ==========================================================================
-  // The test waits for the last accumulation of the block to be written back.
-  // One multiplier serves both bounds, so a channel is read every other cycle.
-  assign test_begin = test_pending_r && !test_run_r && !acc_busy && !i_acc_valid;
-  assign test_issue = test_run_r && !test_phase_r && !test_issue_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      test_pending_r <= 1'b0;
-      test_run_r <= 1'b0;
-      test_phase_r <= 1'b0;
-      test_issue_chan_r <= '0;
-      test_issue_done_r <= 1'b0;
-    end else begin
-      if (i_test_start) begin
-        test_pending_r <= 1'b1;
-      end else if (test6_valid_r && flag_last) begin
-        test_pending_r <= 1'b0;
-      end
-
-      if (test_begin) begin
-        test_run_r <= 1'b1;
-        test_phase_r <= 1'b0;
-        test_issue_chan_r <= '0;
-        test_issue_done_r <= 1'b0;
-      end else if (test_run_r) begin
-        test_phase_r <= !test_phase_r;
-        if (test_issue) begin
-          test_issue_chan_r <= test_issue_chan_r + 1'b1;
-          test_issue_done_r <= (test_issue_chan_r == CHAN_BITS'(NCHAN - 1));
-        end
-        if (test6_valid_r && flag_last) begin
-          test_run_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Bounds held for the whole test
-  always_ff @(posedge i_clk) begin
-    if (i_test_start) begin
-      sk_en_r <= i_sk_en;
-      sk_log2m_r <= i_sk_log2m;
-      sk_lo_r <= i_sk_lo;
-      sk_hi_r <= i_sk_hi;
-      test_beam_r <= i_test_beam;
-    end
+    acc4_last_r <= acc3_last_r;
   end
 
   // ==========================================================================
   // TEST PIPELINE
   // ==========================================================================
+  // The final sums of the block's last spectrum are tested as they are written back
+  assign test_in = acc4_valid_r && acc4_last_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       test1_valid_r <= 1'b0;
       test2_valid_r <= 1'b0;
       test3_valid_r <= 1'b0;
       test4_valid_r <= 1'b0;
-      test5_valid_r <= 1'b0;
-      test6_valid_r <= 1'b0;
     end else begin
-      test1_valid_r <= test_issue;
+      test1_valid_r <= test_in;
       test2_valid_r <= test1_valid_r;
       test3_valid_r <= test2_valid_r;
       test4_valid_r <= test3_valid_r;
-      test5_valid_r <= test4_valid_r;
-      test6_valid_r <= test5_valid_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    test1_beam_r <= acc4_beam_r;
+    test2_beam_r <= test1_beam_r;
+    test3_beam_r <= test2_beam_r;
+    test4_beam_r <= test3_beam_r;
+    test1_chan_r <= acc4_chan_r;
+    test2_chan_r <= test1_chan_r;
+    test3_chan_r <= test2_chan_r;
+    test4_chan_r <= test3_chan_r;
   end
 
   // S1^2 and M S2 scaled to the bounds' fraction
   always_ff @(posedge i_clk) begin
-    if (test2_valid_r) begin
-      sq_r  <= SQ_W'(sums_r.s1) * SQ_W'(sums_r.s1);
-      ms2_r <= MS2_W'(sums_r.s2) << (BOUND_FRAC + 32'(sk_log2m_r));
+    if (test_in) begin
+      sq_r <= SQ_W'(acc4_sums_r.s1) * SQ_W'(acc4_sums_r.s1);
+      test1_ms2_r <= MS2_W'(acc4_sums_r.s2) << (BOUND_FRAC + 32'(i_sk_log2m));
     end
   end
 
-  // One two-stage multiplier forms the lower bound product, then the upper
+  // Both bound products, each from two halves of S1^2
   always_ff @(posedge i_clk) begin
+    if (test1_valid_r) begin
+      lo_high_r <= sq_r[SQ_W-1:HALF_W] * i_sk_lo;
+      lo_low_r <= sq_r[HALF_W-1:0] * i_sk_lo;
+      hi_high_r <= sq_r[SQ_W-1:HALF_W] * i_sk_hi;
+      hi_low_r <= sq_r[HALF_W-1:0] * i_sk_hi;
+      test2_ms2_r <= test1_ms2_r;
+    end
     if (test2_valid_r) begin
-      mul_bound_r <= sk_lo_r;
-    end else if (test3_valid_r) begin
-      mul_bound_r <= sk_hi_r;
+      prod_lo_r   <= {lo_high_r, HALF_W'(0)} + PROD_W'(lo_low_r);
+      prod_hi_r   <= {hi_high_r, HALF_W'(0)} + PROD_W'(hi_low_r);
+      test3_ms2_r <= test2_ms2_r;
     end
-    if (test3_valid_r || test4_valid_r) begin
-      part_high_r <= sq_r[SQ_W-1:HALF_W] * mul_bound_r;
-      part_low_r  <= sq_r[HALF_W-1:0] * mul_bound_r;
-    end
-    if (test4_valid_r || test5_valid_r) begin
-      prod_r <= {part_high_r, HALF_W'(0)} + PROD_W'(part_low_r);
-    end
-    if (test4_valid_r) begin
-      ms2_hold_r <= ms2_r;
-    end
-    if (test5_valid_r) begin
-      lo_ok_r <= prod_r <= PROD_W'(ms2_hold_r);
+    if (test3_valid_r) begin
+      lo_ok_r <= prod_lo_r <= PROD_W'(test3_ms2_r);
+      hi_ok_r <= PROD_W'(test3_ms2_r) <= prod_hi_r;
     end
   end
 
-  assign in_bounds = lo_ok_r && (PROD_W'(ms2_hold_r) <= prod_r);
-  assign flag_new  = sk_en_r && !in_bounds;
-  assign flag_last = (flag_chan_r == CHAN_BITS'(NCHAN - 1));
+  assign flag_new  = i_sk_en && !(lo_ok_r && hi_ok_r);
+  assign flag_last = (test4_chan_r == CHAN_BITS'(NCHAN - 1));
 
   // ==========================================================================
   // FLAGS
@@ -313,51 +266,68 @@ module igz_rfi_sk
     if (!i_rst_n) begin
       flag_ev_r <= 1'b0;
     end else begin
-      flag_ev_r <= test6_valid_r && flag_new;
+      flag_ev_r <= test4_valid_r && flag_new;
     end
   end
 
+  // A clear of one beam and a flag write of another can meet in one cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flags_r <= '0;
-      flag_chan_r <= '0;
-    end else if (i_flags_clear) begin
-      flags_r[sums_addr(i_clear_beam, '0)+:NCHAN] <= '0;
     end else begin
-      if (test_begin) begin
-        flag_chan_r <= '0;
-      end else if (test6_valid_r) begin
-        flags_r[sums_addr(test_beam_r, flag_chan_r)] <= flag_new;
-        flag_chan_r <= flag_chan_r + 1'b1;
+      if (test4_valid_r) begin
+        flags_r[sums_addr(test4_beam_r, test4_chan_r)] <= flag_new;
+      end
+      if (i_flags_clear) begin
+        flags_r[sums_addr(i_clear_beam, '0)+:NCHAN] <= '0;
       end
     end
   end
 
   assign o_flags = flags_r;
   assign o_flag_ev = flag_ev_r;
-  assign o_test_busy = test_pending_r;
-  assign o_test_done = test6_valid_r && flag_last;
+  assign o_test_done = test4_valid_r && flag_last;
+  assign o_done_beam = test4_beam_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_read_port_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test_issue && i_acc_valid));
-  a_no_acc_during_test :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_run_r |-> !i_acc_valid);
-  a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_test_start |-> !test_pending_r);
-  a_no_clear_during_test :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flags_clear |-> !test_pending_r);
-  a_bounds_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(test3_valid_r && test4_valid_r));
+  // Beams whose block has been read to its last channel and whose flags are not all stored
+  logic [BEAMS-1:0] test_open_r;
+  logic             test_busy;
+  assign test_busy = test_in || test1_valid_r || test2_valid_r || test3_valid_r || test4_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      test_open_r <= '0;
+    end else begin
+      for (int unsigned beam = 0; beam < BEAMS; beam++) begin
+        if (i_acc_valid && i_acc_last && (i_acc_chan == CHAN_BITS'(NCHAN - 1)) &&
+            (32'(i_acc_beam) == beam)) begin
+          test_open_r[beam] <= 1'b1;
+        end else if (o_test_done && (32'(o_done_beam) == beam)) begin
+          test_open_r[beam] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_settings_steady_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_busy |=> $stable(
+      {i_sk_en, i_sk_log2m, i_sk_lo, i_sk_hi}
+  ));
   a_log2m_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      test_run_r |-> (sk_log2m_r <= 4'(LOG2M_MAX)));
-  a_beam_steady_in_test :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_pending_r |=> $stable(test_beam_r));
+      test_in |-> (i_sk_log2m <= 4'(LOG2M_MAX)));
   a_clear_beam_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flags_clear |-> (32'(i_clear_beam) < BEAMS));
+  a_clear_not_tested_beam :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flags_clear && test4_valid_r |-> (i_clear_beam != test4_beam_r));
+  // A beam's next spectrum is accumulated only once its test has stored every flag
+  a_acc_after_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_valid |-> !test_open_r[BEAM_IDX_W'(i_acc_beam)]);
   // A channel's sums are read again only after their write-back
   a_sums_no_rmw_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -373,7 +343,7 @@ module igz_rfi_sk
   ) == ram_rd_addr)));
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_acc_valid, i_test_start, i_flags_clear}
+      {i_acc_valid, i_flags_clear}
   ));
 `endif
 
