@@ -148,9 +148,9 @@ are those of ``dv/tests/tests.txt``; ``make test TEST=name`` runs one.
        for the zero-DM sum of the first spectrum of the new block, so results
        depended on spacing.
      - medium
-     - The input is held while a spectrum that may end a block is in the
-       buffer, until the new flags are stored. Flags of block k apply to all
-       of block k+1.
+     - The next spectrum of the same beam is held while a spectrum that may
+       end a block is in the buffer, until the new flags are stored. Flags of
+       block k apply to all of block k+1.
      - ``top_sk_boundary_burst``
 
 Findings of our own after the review

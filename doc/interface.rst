@@ -430,8 +430,13 @@ packet numbered below it that arrives later is handled by the rules below.
 
 A slot is in use from the payload header of the packet written into it until
 the search has read its last channel. The search reads one channel per cycle
-while it is ready, so the slots never run out while at most eight packets are
-held and the input averages no more than one spectrum per ``NCHAN`` cycles.
+while it is ready, except that at each SK block end it holds the next
+spectrum for ``H`` cycles, which is ``NCHAN + 14`` while the search's output
+is not stalled (``H = NCHAN + 16`` is a safe figure). The slots therefore
+never run out while at most eight packets are held, the sequence numbers,
+lost ones included, average no more than one per
+``NCHAN + 2 + H / (DECIM x 2^SK_LOG2M)`` cycles, and the sweeps keep up with
+that rate.
 
 Resynchronization. A candidate starts a run, and the run is extended by each
 following valid packet that continues its numbering and cleared by any other

@@ -188,14 +188,17 @@ spectrum of block ``k+1``. They apply to the exclusion at the input (and so to
 the zero-DM sum) and to the output alike. The flags of a spectrum therefore
 depend only on the spectra ahead of it, never on their spacing in time.
 
-To hold this rule the unit does not accept the first sample of a new
-spectrum while a spectrum ahead of it may still end a block. Such a spectrum
-is one that is not a fill and would be the ``M``-th accumulated one if it is
-not blanked. The input waits until that spectrum has been decided, and if it
-ended the block, until it has left and the new flags of every channel are
-stored. The test takes two cycles per channel, so the input stalls for about
-``3 NCHAN`` cycles once per block. At the nominal input rate this costs
-nothing.
+The test runs on the final sums of the block's last spectrum as they are
+written back, one channel per cycle, and the flag of a channel is stored
+four cycles after its sums. To hold the rule the unit does not accept the
+first sample of a new spectrum while a spectrum ahead of it may still end a
+block. Such a spectrum is one that is not a fill and would be the ``M``-th
+accumulated one if it is not blanked. The input waits until that spectrum
+has been decided, and if it ended the block, until the new flags of every
+channel are stored. While the output is free, a waiting spectrum starts
+``NCHAN + 14`` cycles after the last sample of the block's last spectrum was
+taken, so the input loses about ``NCHAN`` cycles once per block. At the
+nominal input rate this costs nothing.
 
 Each SK flag set at a block end raises ``o_ev.sk_flag`` once, so
 ``RFI_SK_FLAG`` counts flagged channel blocks. ``o_sk_flags`` shows the flag
@@ -231,7 +234,9 @@ low in these cases only:
 * a new spectrum would start while the flag rule above holds the input;
 * reset.
 
-``o_samp_ready`` never depends on ``i_samp_valid`` or on the sample offered.
+At the first sample of a spectrum ``o_samp_ready`` depends on
+``i_samp_valid`` and on the beam and epoch offered, because the flag rule
+holds only a spectrum that is offered.
 The output side keeps a four-entry FIFO and reads the buffer only when that
 FIFO has room, so ``i_samp_ready`` may be low for any number of cycles.
 
@@ -278,8 +283,12 @@ The unit carries concurrent assertions for:
   and ``first`` and ``last`` at the right channels;
 * buffer ownership: no write reaches a channel of a half that the reader has
   not yet read, and no read touches a half whose spectrum is not complete;
-* the SK RAM: the test never overlaps accumulation, and no plan switch or
-  restart is taken while a test is pending;
+* SK: a beam's next spectrum starts, and its sums are accumulated again,
+  only after its flags are stored, and no channel's sums are read before
+  their write-back;
+* no plan switch is taken while a test is pending or a spectrum that may
+  end a block is being decided, and the test's settings stay steady;
+* a flag clear and a flag write never fall on one beam in one cycle;
 * the mean range ``-128 .. 112``.
 
 Four beams
@@ -292,7 +301,10 @@ spectrum passes through the buffer with its beam. A beam starts a new SK
 block at its own first spectrum of a new epoch or with ``restart`` set. The
 plan is copied at the first new-epoch spectrum of any beam.
 
-At a block end the buffer holds its input until the new flags are stored, as
-for one beam, and this holds every beam's next spectrum for about three
-``NCHAN`` cycles. Results do not depend on it, and the credits at norm's input
-keep it from costing a spectrum.
+The flag rule holds per beam. At a block end only the next spectrum of the
+same beam waits for the new flags, and spectra of the other beams pass
+meanwhile. A spectrum that switches the plan waits until no beam has a test
+pending or a spectrum that may end a block in decision, because the test
+reads ``SK_EN``, ``SK_LOG2M`` and the bounds of the active plan. A flag clear
+at the new block of one beam and a flag write of another beam's test can
+fall in one cycle, and both take effect.

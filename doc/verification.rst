@@ -2384,6 +2384,13 @@ After the four-beam changes the proofs of rows 3 and 22 were run again and
 pass, and row 46 was proved on the four-beam test build. The files of rows
 26 and 35 did not change.
 
+When the SK test went inline, the lines of rows 7, 21 and 45 went away and
+the rows left the table, and rows 1 and 39 moved. ``make mutants IDS=1,39``
+(seed 1, two jobs) catches both. Row 39 is no longer waived. Its write-back
+in the cycle after reset now also tests one channel when the random start
+state marks it as a block's last, and ``fb_rfi_one_beam`` sees one
+``RFI_SK_FLAG`` count too many.
+
 Rows 50 to 61 were drawn in the lines that the tier work added or changed.
 ``draw.py --since`` keeps to the lines that ``git diff -w`` shows as added
 since a revision, and the draw named the last commit before the tiers. The

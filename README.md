@@ -261,7 +261,7 @@ the packet top after the last change to the packet window.
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,568 of 4,576), 98.8% branches (2,035 of 2,059), over 365 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
-| planted faults caught | 30, at most two waived | 57 rows: 46 caught, 9 proved equivalent, 2 waived; four drawn rows left the table (line gone, or the fault does not build) | `make mutants`, `make mutant-proofs` |
+| planted faults caught | 30, at most two waived | 54 rows: 45 caught, 9 proved equivalent, none waived; seven drawn rows left the table (line gone, or the fault does not build), and rows 1 and 39 were run again after the SK test went inline | `make mutants`, `make mutant-proofs` |
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | stream: setup +1.352 / +3.568 ns, hold +0.290 / +0.130 ns, 0 DRC, 0 unrouted, 234,525 cells, 17 macros, 53% utilization; packet: setup +1.330 / +3.496 ns, hold +0.287 / +0.115 ns, 0 DRC, 0 unrouted, 232,627 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | hold buffers inserted in the layout build | none set by the requirements | with clock gates and a repair margin of 0.25 ns: stream 15,053, packet 16,487; without clock gates, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
@@ -383,10 +383,6 @@ than 2^31 samples.
   candidate over 50,000 spectra on seeds 1 to 3 (same command,
   `--run coloured-noise`). A run before the final arithmetic, whose script
   was not kept, had read widths 4 and 8 about 11% low.
-- Two planted faults are waived: an SK test that may start three cycles
-  early, which moves only cycle timing that no document fixes, and a write of
-  the SK sums in the cycle after reset, which the first spectrum of every
-  block overwrites before it is read.
 - If the held records of the clusterer span more than half the 32-bit sample
   time circle, the wrap-safe order is no longer consistent. That needs a storm
   of more than 2^31 samples.
@@ -441,9 +437,9 @@ than 2^31 samples.
   The full4 builds have 80,169 (stream) and 86,988 (packet) flops, against
   about 55,000 for one beam (the packet build had 86,909 before the settings
   were shared and the late-packet rule was added).
-- At an SK block end of any beam, rfi holds every beam's next spectrum for
-  about three `NCHAN` cycles until the new flags are stored. Results do not
-  depend on it, and credits keep it from costing a spectrum.
+- At an SK block end rfi holds the next spectrum of that beam alone until
+  the new flags are stored, `NCHAN + 14` cycles after the block's last
+  sample while its output is free, and a plan switch waits for every beam.
 - In the cases with a stepping source and with repeated jumps of 8
   (`fb_step3`, `fb_jumps8` and their packet forms) the faulty beam's records
   are not compared, and its counters are checked only as ranges, because its
@@ -466,7 +462,6 @@ than 2^31 samples.
   unseen. The stream draws of seeds 41 to 80 all passed.
 - Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
   on the model's hits, not on the records of a tie.
-- Planted fault 39 is waived on reasoning alone.
 - The layout4 builds are denser than the single-beam layouts (75% and 81%
   utilization on the same die) and need 29,926 (stream) and 31,562 (packet)
   hold buffers. Their hold slack is positive but under the repair margin of
