@@ -368,6 +368,14 @@ than 2^31 samples.
   which can put a trigger about 2.3 periods past `W + 8` when a packet comes
   later than the reordering the hold allows and the next one is lost (RV-12,
   found by reasoning, not tested).
+- The model applies a write of `FE_PERIOD` or `FE_TIMEOUT` to the packet
+  hold timeout up to four cycles later than the interface specification and
+  the RTL do (*Packet input*, *Hold timeout*): switching the hold timeout on
+  puts the model's deadline of `E` four cycles late, and an interval that
+  starts within a few cycles of the write may take the other value. Directed
+  probes of the packet test build showed the RTL following the specification
+  and the model off by those cycles. The listed cases keep such writes far
+  from arrivals and deadlines, so no row shows it.
 - At the stream input a late, duplicate or stray spectrum still restarts the
   watchdog whenever no cluster waits, so a source that stops and keeps
   repeating an old counter once per interval holds off the fills and a
