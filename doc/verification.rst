@@ -55,6 +55,9 @@ variant, scapy.
      - synthetic sky, RFI and input timing, case generator and bundles
    * - ``beams``, ``gen4``
      - the four-beam chain and its case generator (see *Four-beam cases*)
+   * - ``sk_cases``
+     - builders of the four-beam cases at SK block ends, which work out the
+       slots and phases that each one aims at (see *Four-beam cases*)
    * - ``scr``
      - time-scrunching of tiers 1 to 3 (see *Tiered cases*)
    * - ``targets``, ``targets4``, ``targets_tiers``
@@ -489,7 +492,10 @@ unless ``fe`` says otherwise.
        ``b - 1``) or ``random`` (the four beams take the four quarter-period
        positions of every round in a random order), ``phase``: a list of
        four cycle offsets or ``random`` (one drawn offset per beam under
-       ``fixed``), ``idle``: beams that send nothing
+       ``fixed``), ``idle``: beams that send nothing, ``packed``: a spectrum
+       whose start falls inside the one before follows it with no idle
+       cycle, in place of ``NCHAN / 8`` idle cycles (stream only, a frame
+       always follows at once)
    * - ``beam``
      - one object per beam with any of ``pulses``, ``rfi``, ``flood``,
        ``dead``, ``noise``, ``errors``, ``timing``, ``first_count``,
@@ -509,13 +515,25 @@ unless ``fe`` says otherwise.
 
 ``after`` of plans and register accesses counts slots of the common grid,
 ``lead_in + after period``, and ``ORD`` is the number of spectra or frames of
-all beams that start before that time. A payload carries its beam in byte 5,
+all beams that start before that time. The accesses are therefore made right
+after the last spectrum that starts before the grid time, however long the
+idle time after it is. A payload carries its beam in byte 5,
 and the frame fault ``beam`` sets another value (4 or more is dropped as
 ``PKT_BEAM``). A random order moves a beam's spectra by up to three quarters
 of a period, so such a case keeps ``FE_TIMEOUT`` above that. After a
 watchdog fill the next number is due one ``FE_PERIOD`` later, so a random
 order with fills gives chains of fills and late spectra, as the front-end
 rules say.
+
+The cases ``fb_sk_plan_switch``, ``fb_sk_bunched`` and
+``fb_sk_resync_pending`` are written by ``python3 -m igz_model sk-cases``
+from the builders in ``sk_cases``, which place each block end from the SK
+rules and say in their comments what order at excision they aim at. We
+change the builders and write the files again, and
+``dv/model/tests/test_sk_cases.py`` checks both that the files match the
+builders and that the model sees that order. Note that the first plan marks
+samples 0 to 3 with ``restart``, and each marked spectrum starts a block, so
+a beam's first block at ``SK_LOG2M`` 4 ends at ``t = 18``, not 15.
 
 The bundle has these differences from a single-beam one.
 
@@ -1643,6 +1661,24 @@ the comparison only where the case lists it in ``unchecked_beams``.
      - CW flagged by SK in beam 1 and impulses blanked in beam 2 with
        zero-DM subtraction on, ``SKFLAG`` of beams 1 and 0 through
        ``BEAM_SEL``
+   * - ``sk_plan_switch``
+     - two plan switches taken by beam 1, whose batch start follows beam
+       0's block-end spectrum with no idle cycle at the input, the first
+       moving ``SK_HI`` and the second ``SK_LOG2M`` from 4 to 8, so a test
+       of that block under the new plan gives wrong ``RFI_SK_FLAG`` and
+       ``SKFLAG`` (SK-1)
+   * - ``sk_bunched``
+     - the next spectrum of a beam right behind its own block end, with the
+       other beams packed behind it: the block ends of beams 0 and 1 sent a
+       period late just ahead of their next spectra, beam 2's followed at
+       once by three gap fills (stream only, the packet window fills them at
+       their deadlines) and beam 3's by an early spectrum, a second pulse in
+       every beam after these, and ``SKFLAG`` of every beam in mid-block
+       (SK-3)
+   * - ``sk_resync_pending``
+     - a resynchronized spectrum of beam 3 right behind beam 0's block end
+       and of beam 2 right behind beam 1's, CW in every beam so that the
+       clear shows in ``SKFLAG`` (SK-4)
    * - ``plan_refused``
      - ``NDM`` above 32 and a largest delay above 504 refused with their
        causes, the old plan running on

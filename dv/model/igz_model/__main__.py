@@ -17,6 +17,9 @@ def main(argv=None):
     gen.add_argument("--variant", choices=("stream", "pkt"), default="stream", help="input of the top")
     gen.add_argument("--seed", type=int, default=1, help="run seed, mixed into each case seed unless 1")
 
+    cases = sub.add_parser("sk-cases", help="write the four-beam SK block-end cases built in sk_cases")
+    cases.add_argument("--out", default="dv/tests/cases", help="case folder")
+
     snr = sub.add_parser("snr-target", help="model S/N against the float matched filter")
     snr.add_argument("--pulses", type=int, default=200)
     snr.add_argument("--seed", type=int, default=7)
@@ -83,6 +86,12 @@ def main(argv=None):
                 print(f"{case['name']}: warning: {warning}")
                 status = 1
         return status
+    if args.command == "sk-cases":
+        from .sk_cases import write_cases
+
+        for path in write_cases(args.out):
+            print(path)
+        return 0
     if args.command in ("snr-target", "rfi-target") and args.beams == 4 and args.tiers == 4:
         print("a build has either four beams or four tiers, not both")
         return 2

@@ -65,6 +65,7 @@ class BeamCaseBuilder(CaseBuilder):
         interleave = work.get("interleave", {})
         self.idle = set(interleave.get("idle", []))
         self.order = interleave.get("order", "fixed")
+        self.packed = interleave.get("packed", False)
         phase = interleave.get("phase")
         if phase == "random":
             phases = [int(self.rng.integers(0, self.period)) for _ in range(self.beams)]
@@ -162,8 +163,12 @@ class BeamCaseBuilder(CaseBuilder):
             else:
                 stalls = {stall["at"]: stall["idle"] for stall in timing.get("stalls", [])}
                 stall = stalls.get(sched.positions[index], 0) if start is not None else 0
-                if start is None or start <= cycle + 1:
+                if start is None:
                     start = cycle + 1 + nbeats
+                elif start <= cycle + 1:
+                    # A packed input sends a colliding spectrum in the cycle after the last beat before it,
+                    # which is the tightest spacing the input port allows.
+                    start = cycle + 1 if self.packed else cycle + 1 + nbeats
                 spectrum = beats_of(
                     sub.sky.powers(row), count, nbeats, sched.beats[index], start - cycle - 1, beat_idle, self.rng
                 )
