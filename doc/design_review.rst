@@ -803,9 +803,11 @@ We found no fault in these areas:
        few cycles at most. The plan is then fixed from that spectrum's first
        sample to the end of its test. The check becomes no plan switch while
        any test is pending or any block-end decision is open.
-     - Not covered. No listed row switches the plan at four beams with SK
-       on, and ``top_sk_plans`` has one beam only. It needs a four-beam row
-       built as the case.
+     - ``fb_sk_plan_switch`` and ``fb_pkt_sk_plan_switch``. Blocks end at
+       ``t = 16k + 2`` after the first plan (its first batch carries
+       ``restart``), so beams 0, 2 and 3 take one gap fill to move their
+       block ends to ``t mod 4 = 3`` and beam 1 runs one sample ahead. The
+       first switch moves ``SK_HI`` and the second ``SK_LOG2M``
    * - SK-2
      - Four beams, beam 0's test pending while its block-end spectrum is
        read out. In one state of the unit ``o_samp_ready`` must be high when
@@ -835,10 +837,8 @@ We found no fault in these areas:
        the stop. A fill carrying neither ``restart`` nor a new epoch could
        pass the hold, because every channel of it is excluded and it is
        never accumulated, but that helps only the gap-fill form.
-     - Not covered at four beams. The in-step rows keep every beam at its
-       spacing, so no first sample there waits on its own beam. It needs a
-       row with one beam's spectrum delayed onto the next across its block
-       end. ``top_sk_boundary_burst`` covers the wait at one beam.
+     - ``fb_sk_bunched`` and ``fb_pkt_sk_bunched``, and at one beam
+       ``top_sk_boundary_burst``
    * - SK-4
      - Four beams, beam 3 resynchronizes and its first sample with
        ``restart`` is taken while beam 0's test is pending, which the change
@@ -849,8 +849,7 @@ We found no fault in these areas:
      - low
      - The check becomes per beam: no new block of a beam while its own
        test is pending, and the plan-switch form of SK-1.
-     - Not covered by a row built for it. ``fb_resync`` restarts beam 3, but
-       no block end of another beam is pending then.
+     - ``fb_sk_resync_pending`` and ``fb_pkt_sk_resync_pending``
    * - SK-5
      - These sentences become false. In *RFI excision*, section *Flag rule*:
        "To hold this rule the unit does not accept the first sample of a new
