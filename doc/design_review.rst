@@ -404,6 +404,21 @@ changes, and against the budgets. Test names are those of
        and 1.27 at DECIM 8, see RV-4).
      - ``fb_pkt_held_decim1``, ``fb_pkt_held_decim8`` (trigger bounds
        checked)
+   * - FB-7
+     - Found after the build. Four beams in step at the allowed rate, DECIM 8,
+       ``SK_LOG2M`` 4, full build: each round of 768 cycles brings one
+       spectrum of each beam back to back. At an SK block end excision held
+       the next spectrum of every beam for about ``3 NCHAN`` cycles, and the
+       four block ends in a row stopped normalization for about 3,100 cycles.
+       The two slots per beam of the stream input dropped 28 of 1,568
+       spectra. The credits at norm's input guard only the staging slots.
+     - high
+     - The SK test runs inline on the read-out of the block's last spectrum,
+       one channel per cycle, and a block end holds only its own beam's next
+       spectrum (review SK-1 to SK-5 below).
+     - ``fb_sk_in_step``, ``fb_sk_in_step_off``, ``fb_sk_in_step_decim4``,
+       ``fb_sk_in_step_test4`` (all failed before the change),
+       ``fb_sk_in_step_decim1``
 
 Packet deadlines and requantization dither
 ------------------------------------------

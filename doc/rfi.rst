@@ -307,4 +307,8 @@ meanwhile. A spectrum that switches the plan waits until no beam has a test
 pending or a spectrum that may end a block in decision, because the test
 reads ``SK_EN``, ``SK_LOG2M`` and the bounds of the active plan. A flag clear
 at the new block of one beam and a flag write of another beam's test can
-fall in one cycle, and both take effect.
+fall in one cycle, and both take effect. A waiting spectrum still heads the input,
+so the spectra of other beams behind it wait as well, for about ``NCHAN``
+cycles. That happens only when a beam's next spectrum follows its own block
+end closely (a late spectrum or gap fills), and the two input slots of every
+beam cover it.
