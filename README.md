@@ -140,7 +140,8 @@ released block, with the same ports, registers, records and results.
 
 The interface specification's section *Four-beam build* gives the ports,
 registers and rules, and `doc/design_review.rst` the review of the plan
-(FB-1 to FB-6) with the tests that cover it.
+(FB-1 to FB-6), a block-end loss found after the build (FB-7) and the
+review of its mend (SK-1 to SK-5), each with the tests that cover it.
 
 ## Tiered search
 
