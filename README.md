@@ -292,7 +292,7 @@ the packet top after the last change to the packet window.
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream: setup +1.352 / +3.568 ns, hold +0.290 / +0.130 ns, 0 DRC, 0 unrouted, 234,525 cells, 17 macros, 53% utilization; packet: setup +1.330 / +3.496 ns, hold +0.287 / +0.115 ns, 0 DRC, 0 unrouted, 232,627 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | hold buffers inserted in the layout build | none set by the requirements | with clock gates, a hold uncertainty of 0.05 ns and a repair margin of 0.25 ns: stream 15,053, packet 16,487; without clock gates, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.01 ns to spare, 222,647 cells, 55,331 flops, 48 macros; packet 0.42 ns to spare, 224,309 cells, 53,820 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
+| full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.111 ns to spare, 225,613 cells, 55,434 flops, 48 macros; packet 0.042 ns to spare, 226,736 cells, 53,922 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (360 spectra, 5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (357 spectra, 2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
 The synthesis figure of the full build is an estimate before placement. With
@@ -317,7 +317,7 @@ requantization dither.
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
-| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.001 ns to spare, 312,697 cells, 80,169 flops, 55 macros; packet 0.24 ns to spare, 336,894 cells, 87,148 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
+| full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.339 ns to spare, 316,670 cells, 80,278 flops, 55 macros; packet 0.082 ns to spare, 338,455 cells, 87,257 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream, second attempt: setup +0.388 / +3.177 ns, hold +0.061 / +0.099 ns, 0 DRC, 0 unrouted, 347,970 cells, 25 macros, 75% utilization (the first, with a hold repair margin of 0.2 ns, ended at -0.013 ns hold at the slow corner); packet: setup +1.221 / +3.514 ns, hold +0.281 / +0.134 ns, 0 DRC, 0 unrouted, 375,695 cells, 27 macros, 81% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet not shown: its proof was still running after 88 of its 120 minutes, beside other jobs, when work stopped, so no verdict stands | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 29,926, packet 31,562 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
@@ -341,7 +341,7 @@ bit-exact tiered cases.
 | S/N against the float matched filter, 200 pulses per tier on fullt | tier 0: every pulse at 0.80 or more; tiers 1 to 3: measured | tier 0: 200 of 200 at 0.80 or more, mean 0.916, lowest 0.811; tier 1: mean 0.872, lowest 0.692, 14 under 0.80; tier 2: mean 0.817, lowest 0.621, 79 under; tier 3: mean 0.721, lowest 0.533, 173 under (see *Known issues*) | `make targetst` |
 | RFI test, testt build, four-tier plan, 25 pulses per tier at ideal S/N 15 found | at least 95% | stream 98 of 100, packet (1% loss, 0.5% reordering) 98 of 100 | `make targetst` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make targetst` |
-| fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.03 ns to spare, 284,260 cells, 63,299 flops, 56 macros; packet 0.02 ns to spare, 283,305 cells, 61,779 flops, 57 macros | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
+| fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.136 ns to spare, 286,741 cells, 63,401 flops, 56 macros; packet 0.271 ns to spare, 286,271 cells, 61,881 flops, 57 macros | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
 | layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream: setup +1.435 / +3.617 ns, hold +0.370 / +0.155 ns, 0 DRC, 0 unrouted, 289,144 cells, 19 macros, 62% utilization; packet: setup +1.537 / +3.548 ns, hold +0.322 / +0.149 ns, 0 DRC, 0 unrouted, 302,406 cells, 20 macros, 64% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | hold buffers inserted in the layoutt build | none set by the requirements | stream 16,599, packet 17,778 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
@@ -579,11 +579,12 @@ than 2^31 samples.
   The delay buffer sweeps batches in the order in which they complete,
   which the design review chose (TS-1) because it lets the model follow the
   order of hits without cycle timing. Old-epoch batches still go first.
-- The fullt build meets 10.4 ns by 0.03 ns (stream) in the synthesis
-  estimate, on the S/N scale multiplier path (`make synth TIERS=4`), against
-  0.01 ns for the one-tier full build (`make synth`). The layoutt build has
-  1.4 ns to spare (`make pnr TIERS=4`), but the fullt build has not been
-  placed.
+- The fullt build meets 10.4 ns by 0.136 ns (stream, on the clusterer's
+  fire path) and 0.271 ns (packet) in the synthesis estimate (`make synth
+  TIERS=4`), against 0.111 ns and 0.042 ns for the one-tier full build, whose
+  worst path is the delay accumulator (`make synth`). These margins move by
+  a tenth of a nanosecond or more between syntheses of nearly the same RTL,
+  and the fullt build has not been placed.
 - The base RAM of `COEF x DM0_k` at fullt is 64 words of 448 bits, which
   synthesis maps to seven 256 x 64 macros, so three quarters of their rows
   are unused.
