@@ -51,7 +51,7 @@ $(error BEAMS=4 with TIERS=4 is not a build)
 endif
 BUILDS        := full layout test
 
-.PHONY: all test lint elab formal formal-long model targets4 targetst synth pnr mutants mutant-proofs coverage clean
+.PHONY: all test lint elab formal formal-long model targets1 targets4 targetst synth pnr mutants mutant-proofs coverage clean
 
 all: lint test elab
 
@@ -98,6 +98,15 @@ formal-long:
 # MODEL TARGETS
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+# SINGLE-BEAM S/N TARGET on pulse seeds 1 to 10, and the short-stream draws (outside CI)
+targets1:
+	code=0; \
+	for seed in 1 2 3 4 5 6 7 8 9 10; do \
+	  PYTHONPATH=dv/model $(PYTHON) -m igz_model snr-target --seed $$seed --jobs $(JOBS) || code=1; \
+	done; \
+	PYTHONPATH=dv/model $(PYTHON) -m igz_model snr-draws --jobs $(JOBS) || code=1; \
+	exit $$code
 
 # FOUR-BEAM S/N AND RFI TARGETS on the model chain, every beam (outside CI)
 # Run the RFI part even when the S/N part misses, so that one run gives both figures.

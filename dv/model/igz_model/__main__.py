@@ -25,7 +25,11 @@ def main(argv=None):
     snr.add_argument("--seed", type=int, default=7)
     snr.add_argument("--beams", type=int, choices=(1, 4), default=1, help="4: every beam of full4, pulses per beam")
     snr.add_argument("--tiers", type=int, choices=(1, 4), default=1, help="4: every tier of fullt, pulses per tier")
-    snr.add_argument("--jobs", type=int, default=0, help="processes of the four-beam run, all cores by default")
+    snr.add_argument("--jobs", type=int, default=0, help="processes, all cores by default")
+
+    draws = sub.add_parser("snr-draws", help="S/N of short streams on coarse grids, never fails")
+    draws.add_argument("--case", default="dv/tests/cases/snr/draws.json")
+    draws.add_argument("--jobs", type=int, default=3)
 
     budget = sub.add_parser("snr-budget", help="S/N loss of every stage of the chain, never fails")
     budget.add_argument("--seed", type=int, nargs="+", default=[7, 8, 9], help="pulse seeds of snr-target")
@@ -118,7 +122,11 @@ def main(argv=None):
     if args.command == "snr-target":
         from .targets import snr_target
 
-        return snr_target(args.pulses, args.seed)
+        return snr_target(args.pulses, args.seed, workers=args.jobs or None)
+    if args.command == "snr-draws":
+        from .targets import snr_draws
+
+        return snr_draws(args.case, args.jobs)
     if args.command == "rfi-target":
         from .targets import rfi_target
 

@@ -5,7 +5,7 @@ import numpy as np
 
 from .targets import BOXCARS, SNR_TARGET, print_budget
 
-STAGES = ("box", "delay", "fnorm", "fquant", "requant", "truedev", "estimate", "model")
+STAGES = ("box", "delay", "fnorm", "fquant", "requant", "truedev", "estimate", "hits", "model")
 LEGEND = (
     "box: best of the five boxcars on the unquantized data, injected delays, true noise",
     "delay: the same at the delays of the plan",
@@ -13,11 +13,12 @@ LEGEND = (
     "fquant: fnorm rounded to 4 bits and clipped in floating point",
     "requant: the model's 4-bit samples",
     "truedev: the S/N stage's reference over the true deviation of the 4-bit samples",
-    "estimate: the S/N stage's reference and deviation, model: highest hit near the pulse",
+    "estimate: the S/N stage's reference and deviation, hits: highest hit near the pulse",
+    "model: highest S/N among the records of the pulse, storm records aside",
 )
 
 
-def stream_jobs(seed, count=200, streams=8, build="full", ndm=256, spacing=384, snr_range=(15.0, 25.0)):
+def stream_jobs(seed, count=200, streams=8, build="full", ndm=1024, spacing=384, snr_range=(15.0, 25.0)):
     per_stream = [count // streams + (1 if k < count % streams else 0) for k in range(streams)]
     firsts = np.cumsum([0] + per_stream[:-1])
     return [(n, seed * 100 + k, build, ndm, spacing, snr_range, int(firsts[k])) for k, n in enumerate(per_stream) if n]

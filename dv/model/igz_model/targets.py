@@ -1,7 +1,9 @@
+import json
 import math
 import os
 import time
 from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
 
 import numpy as np
 
@@ -15,9 +17,26 @@ from .rfi import zero_dm_mean
 from .stimulus import Band, Pulse, Sky, coef_words, cold_plasma_coef, dm_step_for
 
 SNR_TARGET = 0.80
-SEARCH_NORM_SHIFT = 10
 FOUND_TARGET = 0.95
 FALSE_LIMIT = 2
+
+# Search plan of the interface specification, every other field at its reset value
+SEARCH_PLAN = dict(
+    norm_shift=10,
+    norm_gain=2.0,
+    snr_thr=8.0,
+    snr_rate=10,
+    snr_warm=96,
+    sk_en=True,
+    sk_log2m=8,
+    zerodm=False,
+    impulse=True,
+    impulse_thresh=5.0,
+    w=4,
+    storm_hits=128,
+    storm_batches=32,
+)
+SK_SPREAD = 6.0  # SK bounds in standard deviations of the statistic
 
 
 def sk_bounds(mean, sigma, decim, log2m, spread):
@@ -31,23 +50,10 @@ def sk_bounds(mean, sigma, decim, log2m, spread):
 
 def search_plan(ndm, snr_warm, log2m, sk_lo, sk_hi):
     """The plan the interface note recommends to a host, with the SK bounds of the sky."""
-    return dict(
-        DEFAULT_PLAN,
-        ndm=ndm,
-        norm_shift=SEARCH_NORM_SHIFT,
-        norm_gain=2.0,
-        sk_en=True,
-        sk_log2m=log2m,
-        sk_lo=sk_lo,
-        sk_hi=sk_hi,
-        zerodm=False,
-        impulse=True,
-        impulse_thresh=5.0,
-        snr_thr=8.0,
-        snr_warm=snr_warm,
-        snr_rate=10,
-        w=4,
-    )
+    plan = dict(DEFAULT_PLAN)
+    plan.update(SEARCH_PLAN)
+    plan.update(ndm=ndm, snr_warm=snr_warm, sk_log2m=log2m, sk_lo=sk_lo, sk_hi=sk_hi)
+    return plan
 
 
 def excision_steps(plan):
@@ -60,7 +66,8 @@ def excision_steps(plan):
 def plan_summary(plan):
     return (
         f"NORM_SHIFT {plan['norm_shift']}, NORM_GAIN {plan['norm_gain']}, SNR_THR {plan['snr_thr']}, "
-        f"SNR_RATE {plan['snr_rate']}, SNR_WARM {plan['snr_warm']}"
+        f"SNR_RATE {plan['snr_rate']}, SNR_WARM {plan['snr_warm']}, W {plan['w']}, "
+        f"STORM_HITS {plan['storm_hits']}, STORM_BATCHES {plan['storm_batches']}"
     )
 
 
@@ -105,7 +112,7 @@ def place_pulses(rng, count, start, spacing, ndm, widths, first=0):
 
 # LOSS BUDGET
 BOXCARS = (1, 2, 4, 8, 16)
-SNR_STAGES = ("box", "norm", "requant", "dedisp", "estimate", "model")
+SNR_STAGES = ("box", "norm", "requant", "dedisp", "estimate", "hits", "model")
 
 
 class NormProbe:
@@ -307,12 +314,14 @@ def print_budget(rows, stages, key, label="width"):
 
 # S/N TARGET
 def snr_plan(ndm):
-    return search_plan(ndm, 8, 8, *sk_bounds(64.0, 8.0, 1, 8, 6.0))
+    return search_plan(ndm, 8, 8, *sk_bounds(64.0, 8.0, 1, 8, SK_SPREAD))
 
 
-def snr_coef(nchan, ndm):
+def snr_coef(nchan, ndm, deepest=None):
+    """COEF of the S/N target: about 1.96 samples of delay per trial at the bottom of the
+    band (500 samples at trial 255), or the step that puts trial ndm - 1 at deepest."""
     band = Band(1200.0, 1500.0, nchan)
-    step = dm_step_for(band, 1, 500, ndm - 1)
+    step = dm_step_for(band, 1, 500, 255) if deepest is None else dm_step_for(band, 1, deepest, ndm - 1)
     coef_f = cold_plasma_coef(band, step, 1)
     coef = coef_words(coef_f)
     max_delay = int(np.max(P.delay_of(coef, ndm - 1)))
@@ -338,6 +347,10 @@ def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
     """Ideal, model and stage S/N of every pulse of one stream, after the search has run over it."""
     hit_t = np.array([h.t for _, h in search.hits])
     hit_snr = np.array([h.snr for _, h in search.hits]) / 256.0
+    records = [record for record in search.sink.records if not record.storm]
+    record_t = np.array([record.t for record in records])
+    record_snr = np.array([record.snr for record in records]) / 256.0
+    storms = [(record.t, record.t + 4 * record.size) for record in search.sink.records if record.storm]
 
     unquantized = sky.data + sky.signal
     n = sky.n
@@ -349,8 +362,15 @@ def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
     out = []
     for at, trial, width, delays in pulses:
         ideal = matched_filter_snr(unquantized, sky.mean, sky.sigma, delays, width, at - 1, at + 2)
-        near = (hit_t >= at - 3) & (hit_t <= at + 18)
-        peak = float(hit_snr[near].max()) if near.any() else 0.0
+        near = (hit_t >= at - 19) & (hit_t <= at + 18)
+        hit_peak = float(hit_snr[near].max()) if near.any() else 0.0
+        reported = (record_t >= at - 19) & (record_t <= at + 18)
+        peak = float(record_snr[reported].max()) if reported.any() else 0.0
+        around = hit_t[(hit_t >= at - 64) & (hit_t <= at + 64)] >> 2
+        per_batch = np.bincount(around - around.min()) if around.size else np.zeros(1, dtype=np.int64)
+        stormy = np.concatenate([[0], (per_batch > applied.storm_hits).astype(np.int64), [0]])
+        edges = np.flatnonzero(np.diff(stormy))
+        storm = sum(1 for first, last in storms if first <= at + 64 and last >= at - 64)
         own = model_delays[trial]
         group = trial // P.DM_PER_GROUP
         stages = {
@@ -359,7 +379,11 @@ def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
             "requant": pulse_snr(data["q"], delays, at, sigma["q"]),
             "dedisp": pulse_snr(data["q"], own, at, sigma["q"]),
             "estimate": estimate_snr(dedispersed[:, trial], search.det.state, group, at),
+            "hits": hit_peak,
             "model": peak,
+            "most_hits": int(per_batch.max()),
+            "stormy_run": int(np.max(edges[1::2] - edges[::2], initial=0)),
+            "storms": storm,
             "delay": pulse_snr((unquantized - sky.mean) / sky.sigma, own, at, sigma_true),
             "fnorm": pulse_snr(data["zf"], own, at, sigma["zf"]),
             "fquant": pulse_snr(data["fq"], own, at, sigma["fq"]),
@@ -371,12 +395,20 @@ def snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start):
 
 
 def _snr_chunk(args):
-    """Peak model S/N and ideal S/N of the pulses of one stream."""
-    count, seed, build, ndm, spacing, snr_range, first = args
+    """Peak model S/N and ideal S/N of the pulses of one stream.
+
+    A draw of snr-draws adds the deepest delay of its grid and the first pulse's
+    place, either a sample or, when negative, that many samples after the search
+    goes live at the end of the blanking and the SNR_WARM batches.
+    """
+    count, seed, build, ndm, spacing, snr_range, first, *draw = args
     nchan, ndm_max = P.BUILDS[build]
     rng = np.random.default_rng(seed)
     plan = snr_plan(ndm)
-    coef_f, coef, start = snr_coef(nchan, ndm)
+    coef_f, coef, start = snr_coef(nchan, ndm, draw[0] if draw else None)
+    if draw:
+        live = int(np.max(P.delay_of(coef, ndm - 1))) + 16 + 4 * plan["snr_warm"]
+        start = draw[1] if draw[1] >= 0 else live - draw[1]
     sky, pulses = snr_sky(rng, nchan, count, start, spacing, ndm, first, snr_range, coef_f)
     search, _, applied = make_search(nchan, ndm_max, plan, coef, seed)
     probe(search)
@@ -384,32 +416,11 @@ def _snr_chunk(args):
     return snr_rows(seed, search, sky, pulses, applied, nchan, ndm, start)
 
 
-def snr_target(count=200, seed=7, build="full", ndm=256, spacing=384, snr_range=(15.0, 25.0), streams=8):
-    """Pulses far enough apart that the noise estimate has settled before each one."""
-    began = time.time()
-    nchan = P.BUILDS[build][0]
-    per_stream = [count // streams + (1 if k < count % streams else 0) for k in range(streams)]
-    firsts = np.cumsum([0] + per_stream[:-1])
-    jobs = [(n, seed * 100 + k, build, ndm, spacing, snr_range, int(firsts[k])) for k, n in enumerate(per_stream) if n]
-    with ProcessPoolExecutor(max_workers=min(len(jobs), os.cpu_count() or 1)) as pool:
-        results = [row for chunk in pool.map(_snr_chunk, jobs) for row in chunk]
-
-    ratios = []
-    misses = []
+def snr_report(results):
+    """Ratio per width, loss budget and misses of S/N rows; returns the misses."""
     by_width = {}
-    for stream, at, trial, width, ideal, peak, _ in results:
-        ratio = peak / ideal
-        ratios.append(ratio)
-        by_width.setdefault(width, []).append(ratio)
-        if ratio < SNR_TARGET:
-            misses.append((stream, at, trial, width, ideal, peak, ratio))
-
-    mean_ratio = float(np.mean(ratios))
-    print(
-        f"S/N target: {len(results)} pulses in {len(jobs)} streams, {nchan} channels, {ndm} trials, "
-        f"widths 1..16, ideal S/N {snr_range[0]}..{snr_range[1]}, {spacing} samples apart"
-    )
-    print(f"  plan: {plan_summary(snr_plan(ndm))}, {excision_steps(snr_plan(ndm))}")
+    for row in results:
+        by_width.setdefault(row[3], []).append(row[5] / row[4])
     print("width  pulses  mean ratio  min ratio  under target")
     for width in sorted(by_width):
         values = np.array(by_width[width])
@@ -419,24 +430,79 @@ def snr_target(count=200, seed=7, build="full", ndm=256, spacing=384, snr_range=
     print("  box: best of the five boxcars on the unquantized data at the true delays and sigma")
     print("  norm: after the running normalization, requant: after 4-bit requantization,")
     print("  dedisp: at the delays of the plan, all three against the true noise of that stage")
-    print("  estimate: with the noise estimate of the S/N stage, model: highest hit near the pulse")
+    print("  estimate: with the noise estimate of the S/N stage, hits: highest hit near the pulse,")
+    print("  model: highest S/N among the candidate records of the pulse, storm records aside")
     print_budget([(row[3], row) for row in results], SNR_STAGES, lambda row, stage: row[6][stage] / row[4])
+
+    most = max(results, key=lambda row: row[6]["most_hits"])
+    storms = sum(row[6]["storms"] for row in results)
+    print(
+        f"most hits of one pulse in a batch: {most[6]['most_hits']} (trial {most[2]}, width {most[3]}, "
+        f"ideal {most[4]:.2f}); longest run of batches over STORM_HITS: "
+        f"{max(row[6]['stormy_run'] for row in results)}; storms around pulses: {storms}"
+    )
+    misses = [row for row in results if row[5] / row[4] < SNR_TARGET]
     print(f"pulses under {SNR_TARGET:.2f} of the matched filter: {len(misses)}")
-    for stream, at, trial, width, ideal, peak, ratio in misses:
+    for stream, at, trial, width, ideal, peak, stages in misses:
         print(
             f"  miss: stream {stream} spectrum {at} trial {trial} width {width} "
-            f"ideal {ideal:.2f} model {peak:.2f} ratio {ratio:.3f}"
+            f"ideal {ideal:.2f} model {peak:.2f} ratio {peak / ideal:.3f} (best hit {stages['hits'] / ideal:.3f})"
         )
-    undetected = sum(1 for miss in misses if miss[5] == 0.0)
-    print(f"pulses without any hit: {undetected}")
+    print(f"pulses without any record: {sum(1 for row in misses if row[5] == 0.0)}")
+    ratios = [row[5] / row[4] for row in results]
     print(
-        f"mean ratio {mean_ratio:.3f}, lowest {min(ratios):.3f}, "
-        f"{len(results) - len(misses)}/{len(results)} pulses at or above {SNR_TARGET:.2f} "
-        f"({time.time() - began:.0f} s)"
+        f"mean ratio {np.mean(ratios):.3f}, lowest {min(ratios):.3f}, "
+        f"{len(results) - len(misses)}/{len(results)} pulses at or above {SNR_TARGET:.2f}"
     )
-    passed = not misses
-    print("PASS" if passed else "FAIL")
-    return 0 if passed else 1
+    return misses
+
+
+def snr_target(count=200, seed=7, build="full", ndm=1024, spacing=384, snr_range=(15.0, 25.0), streams=8, workers=None):
+    """Pulses far enough apart that the noise estimate has settled before each one."""
+    began = time.time()
+    nchan = P.BUILDS[build][0]
+    per_stream = [count // streams + (1 if k < count % streams else 0) for k in range(streams)]
+    firsts = np.cumsum([0] + per_stream[:-1])
+    jobs = [(n, seed * 100 + k, build, ndm, spacing, snr_range, int(firsts[k])) for k, n in enumerate(per_stream) if n]
+    with ProcessPoolExecutor(max_workers=min(len(jobs), workers or os.cpu_count() or 1)) as pool:
+        results = [row for chunk in pool.map(_snr_chunk, jobs) for row in chunk]
+
+    deepest = int(np.max(P.delay_of(snr_coef(nchan, ndm)[1], ndm - 1)))
+    print(
+        f"S/N target: {len(results)} pulses in {len(jobs)} streams, {nchan} channels, {ndm} trials "
+        f"(deepest delay {deepest}), widths 1..16, ideal S/N {snr_range[0]}..{snr_range[1]}, {spacing} samples apart"
+    )
+    print(f"  plan: {plan_summary(snr_plan(ndm))}, {excision_steps(snr_plan(ndm))}")
+    misses = snr_report(results)
+    print(f"({time.time() - began:.0f} s)")
+    print("FAIL" if misses else "PASS")
+    return 1 if misses else 0
+
+
+def snr_draws(path, workers=3):
+    """Short streams on coarse grids, as a case file describes them. A measurement, never fails."""
+    began = time.time()
+    families = json.loads(Path(path).read_text())["draws"]
+    for family in families:
+        ndm, count = family["ndm"], family["pulses"]
+        low, high = family["deepest"]
+        jobs = []
+        for seed in family["seeds"]:
+            deepest = int(np.random.default_rng([seed, ndm]).integers(low, high + 1))
+            place = family["start"] if "start" in family else -family["after_live"]
+            first = (seed * count) % 16
+            jobs.append((count, seed, family["build"], ndm, family["spacing"], tuple(family["snr"]), first, deepest, place))
+        with ProcessPoolExecutor(max_workers=workers) as pool:
+            results = [row for chunk in pool.map(_snr_chunk, jobs) for row in chunk]
+        print(
+            f"S/N draws {family['name']}: seeds {family['seeds'][0]}..{family['seeds'][-1]}, {count} pulses each, "
+            f"{ndm} trials, deepest delay {low}..{high}, ideal S/N {family['snr'][0]}..{family['snr'][1]}, "
+            f"{family['spacing']} samples apart"
+        )
+        print(f"  plan: {plan_summary(snr_plan(ndm))}, {excision_steps(snr_plan(ndm))}")
+        snr_report(results)
+    print(f"({time.time() - began:.0f} s)")
+    return 0
 
 
 # RFI TARGET
