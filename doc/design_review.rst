@@ -283,7 +283,8 @@ through it before it was built.
    * - SR2-6, SR3-3
      - A gain step of two on every channel gave 16 to 23 false candidates
        with the longer baseline of the search plan. Repeated on seeds 1 to 3
-       with the current model, it gave 8 to 10.
+       with the current model, it gave 8 to 10, and 2 to 5 once the plan
+       named its storm values (128 hits, 32 batches).
      - high
      - None in the hardware. The guidance gives the figure and the plan
        apply that avoids it.

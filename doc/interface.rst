@@ -1075,10 +1075,11 @@ while no plan is active.
 Search plan
 ~~~~~~~~~~~
 
-We recommend the plan below for a search at threshold 8. The S/N and RFI
-targets are measured with it (``SNR_WARM`` aside, which the S/N target sets
-to 8 so that its first pulses are searched). ``SK_LO`` and ``SK_HI`` depend
-on the power statistics of the site and are computed by the host.
+We recommend the plan below for a search at threshold 8. Fields that the
+table leaves out keep their reset values. The S/N and RFI targets are
+measured with it (``SNR_WARM`` aside, which the S/N target sets to 8 so that
+its first pulses are searched). ``SK_LO`` and ``SK_HI`` depend on the power
+statistics of the site and are computed by the host.
 
 .. list-table::
    :header-rows: 1
@@ -1107,8 +1108,8 @@ on the power statistics of the site and are computed by the host.
    * - ``SNR_WARM``
      - 96
      - The estimate has 96 updates before the first hit is sent.
-   * - ``SK_LOG2M``
-     - 8
+   * - ``SK_EN``, ``SK_LOG2M``
+     - 1, 8
      - The longest block gives the SK statistic its smallest spread, so the
        bounds can be tightest.
    * - ``SK_LO``, ``SK_HI``
@@ -1127,6 +1128,16 @@ on the power statistics of the site and are computed by the host.
      - At gain 2.0 the threshold is 2.5 sigma per channel. A 5-sigma impulse
        clips every channel to 7 and is blanked. On the test build a pulse
        of S/N 15 reaches the threshold only at trial 0 and width 1 or 2.
+   * - ``W``
+     - 4
+     - A cluster triggers within 12 spectrum periods of the last spectrum
+       of its sweep.
+   * - ``STORM_HITS``, ``STORM_BATCHES``
+     - 128, 32
+     - At 1,024 trials a pulse of the S/N target gives at most 106 hits in
+       a batch, and on 64 trials with a deepest delay of 30 samples more
+       than 128 for at most 5 batches in a row, so no pulse starts a storm,
+       as bright wide pulses do at the reset values.
 
 A ``PLAN_SNR`` write that leaves bits 27:24 at zero makes the next APPLY
 fail with ``RATE``. ``SNR_RATE`` 6 gives a settled weight of 1/64.
@@ -1146,11 +1157,12 @@ on seeds 1 to 3. Each figure names the run that measures it, as in
   RFI should set ``ZERODM_EN`` and accept the loss at trials 0 to 3.
 * A gain step of two in every channel gives false candidates, mostly at
   width 16, while normalization and the noise estimate follow it
-  (``gain-step``). We counted 8 to 10 within 2,300 spectra of the step at
-  ``NORM_SHIFT`` 10, and 4 to 6 within 600 spectra at ``NORM_SHIFT`` 8
-  (``--norm-shift 8``), against a limit of 2 per 50,000 spectra. None came
-  in the 7,168 spectra before the step. An earlier run, whose script was not
-  kept, had given 16 to 23 within 2,400 spectra and 4 to 7 within 700.
+  (``gain-step``). We counted 2 to 5 within 2,200 spectra of the step at
+  ``NORM_SHIFT`` 10, and 2 to 3 within 320 spectra at ``NORM_SHIFT`` 8
+  (``--norm-shift 8``), against a limit of 2 per 50,000 spectra, and every
+  seed started one storm. None came in the 7,168 spectra before the step.
+  With the storm values at reset (64 and 4), whose storms end after 4 quiet
+  batches, the same runs gave 8 to 11 and 4 to 6.
 * The wide widths are derived from width 1 on the assumption that the
   dedispersed noise is white. A periodic carrier that SK does not flag makes
   the derived deviations wrong. With SK off and a 3-sigma carrier of period

@@ -2548,17 +2548,21 @@ budget (the S/N of every pulse after each stage of the chain), and ends with
 .. code-block:: sh
 
    export PYTHONPATH=dv/model
-   python3 -m igz_model snr-target
+   python3 -m igz_model snr-target                # --seed N for another sky, --jobs N processes
+   python3 -m igz_model snr-draws
    python3 -m igz_model rfi-target                # --no-packet leaves out the packet variant
    python3 -m igz_model snr-target --beams 4
    python3 -m igz_model rfi-target --beams 4
    python3 -m igz_model snr-target --tiers 4
    python3 -m igz_model rfi-target --tiers 4
 
-``make targets4`` and ``make targetst`` run the four-beam and the tiered pair
-of these commands, outside CI. With ``JOBS=2`` on a loaded 8-core machine,
+``make targets1`` runs the single-beam S/N measurement on pulse seeds 1 to 10
+and ``snr-draws``, and ``make targets4`` and ``make targetst`` run the
+four-beam and the tiered pair of these commands, all outside CI. With ``JOBS=2`` on a loaded 8-core machine,
 ``make targetst`` took 872 seconds for S/N and 306 for RFI, and the two
-commands of ``make targets4`` took 914 and 598 seconds.
+commands of ``make targets4`` took 914 and 598 seconds. A later S/N part of
+``make targets4`` took 215 seconds with ``--jobs 2``, and the ten seeds of
+``make targets1`` took about 11 minutes with ``JOBS=3``.
 
 With ``--beams 4`` either measurement runs every beam of a four-beam build
 under one plan, each beam with its own pulses, sky and RFI (and in the packet
@@ -2570,7 +2574,8 @@ scripts print them per beam.
 
 On the final model (``make targets4``, seed 11) the RFI measurement finds
 100 of 100 pulses in every beam of both variants and gives no false
-candidate, so the RFI target is met in every beam.
+candidate, so the RFI target is met in every beam. A run with the plan's
+storm values gave the same figures.
 
 With ``--tiers 4`` the S/N measurement runs the far-reaching example plan of
 the interface specification on ``fullt`` (trials 160, 80, 240 and 480,
@@ -2624,7 +2629,8 @@ Results on the model from ``make targetst``, seed 7 for S/N and 11 for RFI:
      - 25, 25 of 25
 
 Both RFI variants find 98 of 100 pulses and give no false candidate over
-50,000 spectra, so the RFI target is met. Both miss the same two pulses, the
+50,000 spectra, so the RFI target is met. A run with the plan's storm values
+gave the same figures and no storm. Both miss the same two pulses, the
 tier-0 pulse of width 11 at spectrum 21,905 and the tier-1 pulse of width 1
 at spectrum 31,511.
 
@@ -2656,17 +2662,25 @@ phase were injected.
      - 0 to 7
      - 16, 19, 27, 27, 22, 22, 24, 16
 
-S/N. We inject 200 top-hat pulses on the DM grid of a full-width build (256
-channels, ``NDM = 256``, deepest delay 500 samples), with widths 1 to 16 in
-turn and ideal S/N drawn between 15 and 25. They run in 8 streams, 384
-samples apart, with ``SNR_WARM = 8`` so that the first pulses of a stream
-are searched. The float ideal dedisperses the unquantized powers with the
-delays of the injection (the cold-plasma delay of the trial rounded to a
-sample), sums a boxcar of the true width and divides by the true noise. The
-model's peak is the highest hit S/N within 3 samples before and 18 samples
-after the pulse end, at any trial. Every pulse must reach 0.80 of its ideal.
-The script lists each pulse under that and prints the mean and lowest ratio
-for every width.
+S/N. We inject 200 top-hat pulses on the DM grid of the full build (256
+channels, ``NDM = 1024``, deepest delay 2,006 samples, about 1.96 samples of
+delay per trial), with widths 1 to 16 in turn and ideal S/N drawn between 15
+and 25. They run in 8 streams, 384 samples apart, with ``SNR_WARM = 8`` so
+that the first pulses of a stream are searched. Every other field is that of
+the recommended plan, storm values included. The script takes the plan's
+values from one table, and ``test_search_plan`` in ``make model`` checks that
+table against the table of the interface specification. The float ideal
+dedisperses the unquantized powers with the delays of the injection (the
+cold-plasma delay of the trial rounded to a sample), sums a boxcar of the
+true width and divides by the true noise. The model's peak is the highest
+S/N among the candidate records, storm records aside, whose best member lies
+from 19 samples before to 18 samples after the pulse end, at any trial, so a
+pulse whose hits a storm drops counts as 0. Every pulse must reach 0.80 of
+its ideal. The script lists each pulse under that and prints the mean and
+lowest ratio for every width, the most hits one pulse gave in a batch, the
+longest run of batches over ``STORM_HITS`` and the storms around pulses.
+One seed takes 60 to 75 seconds on three processes (``--jobs 3``), against
+28 seconds at the 256 trials of earlier runs.
 
 A separate run, ``python3 -m igz_model snr-budget --seed 7 8 9`` (with
 ``--beams 4`` for ``full4``), repeats the pulses of the S/N measurement and
@@ -2683,48 +2697,135 @@ It is a measurement and never fails. Its stages are:
   same stage on the sky without pulses,
 * ``truedev``: the model's dedispersed samples less the reference of the S/N
   stage, over the true deviation of the 4-bit samples,
-* ``estimate``: the same over the deviation in force, and ``model``, the
-  highest hit near the pulse.
+* ``estimate``: the same over the deviation in force, ``hits``, the highest
+  hit near the pulse, and ``model``, the highest record of the pulse.
 
 It also prints the deviation in force over the true deviation per width, and
-the stages of every pulse under 0.80. One seed takes about eight minutes on
-three processes (``--jobs``), four beams about four times as long.
+the stages of every pulse under 0.80. One seed took about eight minutes on
+three processes (``--jobs``) at 256 trials, four beams about four times as
+long. It has not been run at 1,024 trials.
 
-The target is measured on pulse seed 7, the script's default
-(``make test TEST=target3_snr``). To see how much margin the plan leaves on
-other skies, we also ran the script on pulse seeds 8 and 9
-(``PYTHONPATH=dv/model python3 -m igz_model snr-target --seed 8``, and
-``--seed 9``). These two runs are not part of the target or of CI.
+The requirement allows any sky of this kind, so the target is met only if
+every pulse of every seed reaches 0.80. ``make targets1`` runs pulse seeds 1
+to 10 and the short streams below. The CI row ``target3_snr`` runs pulse
+seed 7 alone and fails if any of its pulses is under 0.80. It passes, and so
+it checks the model against the float ideal on that sky, but it does not
+decide the target. Over the ten seeds the target is missed: 1,996 of 2,000
+pulses reach 0.80. No storm started, no batch held more than 128 hits of
+one pulse, and the records gave the same mean and lowest ratio per seed as
+the best hits. With the storm values at reset (64 hits, 4 batches), seed 7
+started 37 storms around its pulses, with up to 13 batches in a row over 64
+hits, although every pulse of that seed still kept a record at 0.80 or
+more.
 
-.. list-table:: Model S/N over the float matched filter, 200 pulses per seed
+.. list-table:: Model S/N over the float matched filter, 200 pulses per seed, 1,024 trials (``make targets1``)
    :header-rows: 1
 
    * - pulse seed
-     - measured by
      - at 0.80 or more
      - lowest
      - mean
-     - pulses under 0.80 (width, DM, ratio)
+     - pulses under 0.80 (width, trial, ratio)
+     - most hits of one pulse in a batch
+   * - 1
+     - 199
+     - 0.788
+     - 0.911
+     - 3, 379, 0.788
+     - 97
+   * - 2
+     - 200
+     - 0.823
+     - 0.913
+     - none
+     - 102
+   * - 3
+     - 199
+     - 0.778
+     - 0.914
+     - 12, 219, 0.778 (first pulse of its stream)
+     - 94
+   * - 4
+     - 200
+     - 0.811
+     - 0.911
+     - none
+     - 95
+   * - 5
+     - 200
+     - 0.822
+     - 0.914
+     - none
+     - 106
+   * - 6
+     - 200
+     - 0.821
+     - 0.912
+     - none
+     - 91
    * - 7
-     - ``make test TEST=target3_snr``
      - 200
-     - 0.804
-     - 0.907
+     - 0.808
+     - 0.913
      - none
+     - 101
    * - 8
-     - ``snr-target --seed 8``
-     - 200
-     - 0.804
-     - 0.905
-     - none
+     - 199
+     - 0.797
+     - 0.909
+     - 11, 304, 0.797
+     - 98
    * - 9
-     - ``snr-target --seed 9``
-     - 198
-     - 0.790
-     - 0.907
-     - 12, 119, 0.790; 13, 176, 0.797
+     - 200
+     - 0.802
+     - 0.916
+     - none
+     - 102
+   * - 10
+     - 200
+     - 0.818
+     - 0.909
+     - none
+     - 101
 
-The loss budget of seed 8 (``snr-budget --seed 8``) places the loss. The
+Short streams fall further. ``python3 -m igz_model snr-draws`` (the last
+step of ``make targets1``) reads the draws of
+``dv/tests/cases/snr/draws.json``: streams of 7 pulses, 200 samples apart,
+at ideal S/N 14 to 24 with widths 1 to 16, on the full-width sky with 64
+trials and the recommended plan. The first family has a deepest delay of 89
+samples and its first pulse at sample 150, 13 samples after the search goes
+live. The second draws the deepest delay between 30 and 89 samples per
+stream and puts the first pulse 10 samples after the search goes live. Each
+family has 20 streams. Of the 30 pulses under 0.80, 13 are the first pulse
+of their stream, which meets a noise estimate of 8 batches, and 17 have
+widths 10 to 13, which fall between the boxcars of 8 and 16.
+
+.. list-table:: Short streams on 64 trials (``snr-draws``)
+   :header-rows: 1
+
+   * - draws
+     - at 0.80 or more
+     - lowest (width, trial)
+     - mean
+     - first pulses of a stream under 0.80
+     - most hits of one pulse in a batch
+   * - deepest delay 89, first pulse at 150
+     - 123 of 140
+     - 0.633 (13, 60)
+     - 0.870
+     - 9 of 17
+     - 115
+   * - deepest delay 30 to 89, first pulse 10 after going live
+     - 127 of 140
+     - 0.687 (12, 3)
+     - 0.883
+     - 4 of 13
+     - 218
+
+The loss budget of seed 8 (``snr-budget --seed 8``) places the loss. It was
+run on the 256-trial grid of earlier runs (deepest delay 500 samples, the
+same DM step), with ``model`` taken from the hits and before the plan named
+its storm values. The
 table gives the mean ratio to the ideal after each stage, at the widths
 between the boxcars of 8 and 16 and over all 200 pulses, against the cost
 that each stage has by its nature.
@@ -2814,7 +2915,7 @@ With the first form of the dither (``5 t + 9 c``), seed 8 had one pulse under
 arrives about 32 updates after the estimate restarts. Its ratio was 0.865 at
 ``box`` and 0.844 at ``truedev``, and dropped to 0.779 at ``estimate``, so the
 deviation in force was 8% above the truth there. The two pulses under 0.80 of
-seed 9 with the final dither lose most at ``requant`` (width 12: 0.789
+seed 9 on the 256-trial grid with the final dither lose most at ``requant`` (width 12: 0.789
 against 0.827 at ``box``), where one pulse draw meets a rounding loss above
 the mean. The 64 values of a sweep
 come from 16 neighbouring trials that share most of their channel samples,
@@ -2822,9 +2923,12 @@ so a young estimate spreads by several percent. This is the cost of starting
 the search after 8 warm-up sweeps, which the measurement does so that the
 first pulses are searched.
 
-On the four beams of ``full4`` (``make targets4``, pulse seed 7) the final
-model puts 798 of 800 pulses at 0.80 or more, the lowest at 0.782. The mean
-ratio is 0.907, 0.907, 0.905 and 0.908 in beams 0 to 3. The two pulses under
+On the four beams of ``full4`` (``make targets4``, pulse seed 7, 256 trials
+per beam) the final model puts 798 of 800 pulses at 0.80 or more, the lowest
+at 0.782, so the target is missed there too. The mean ratio is 0.907, 0.907,
+0.905 and 0.908 in beams 0 to 3. We ran it again with the plan's storm
+values and the peak taken from the records, and every figure stayed the
+same. Other pulse seeds have not been run at four beams. The two pulses under
 0.80 are each the first pulse of their stream:
 
 .. list-table:: Four-beam pulses under 0.80, pulse seed 7
@@ -2876,6 +2980,13 @@ spectrum sent as a frame through the model's packet front end
 probability of 1%, and 0.5% of them are moved one or two places later. The
 script passes only when both variants meet both figures, so with
 ``--no-packet`` it always ends in ``FAIL``.
+
+A storm on the test build needs more than 128 of the 256 hits that a batch
+of 64 trials can hold, for 32 batches in a row. We ran the RFI measurement
+again once the plan named these storm values (``make test
+TEST=target4_rfi``, seed 11). Both variants found 100 of 100 pulses and gave
+no false candidate, and the run of noise and RFI started no storm, as before
+at the reset values.
 
 The figures of the last run are kept in the results table of the README
 (section *Measured results*), and a target that is missed is entered in

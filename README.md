@@ -207,6 +207,7 @@ its scapy.
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can see (minutes to over an hour each) |
 | `make coverage` | every unit, top-level and system row of both variants at one and four beams and at four tiers under Verilator with assertions on, the top-level rows from a random start state: their results and the line and branch coverage of the RTL; `TEST=a,b` runs chosen rows |
 | `make model` | the reference model's own tests |
+| `make targets1` | the model's S/N measurement on pulse seeds 1 to 10 and on the short streams of `dv/tests/cases/snr/draws.json` (outside CI, about 12 minutes at `JOBS=3`) |
 | `make targets4`, `make targetst` | the S/N and RFI measurements of the model on every beam of the four-beam builds and on every tier of the tiered builds (outside CI) |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros; fails when the worst setup slack of the synthesis estimate is negative or cannot be read |
 | `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 10 to 63 minutes each, see *Measured results*); fails on a router DRC violation, an unrouted net, or negative setup or hold slack at either corner |
@@ -284,7 +285,7 @@ the packet top after the last change to the packet window.
 | engine occupancy, full build, 300 spectra at 6,144 cycles | at most 70% | 66.97% | `make test TEST=target1_occupancy` |
 | spectra lost in that run | 0 | 0 | `make test TEST=target1_occupancy` |
 | trigger latency after the last spectrum of a sweep | within W + 8 periods | every trigger of every top-level case of both variants within its bound | `make test VARIANT=stream,pkt` |
-| S/N against the float matched filter, 200 pulses, widths 1 to 16 | every pulse at 0.80 or more | pulse seed 7: 200 of 200, lowest 0.804, mean 0.907 (an earlier model run gave seed 8: 200 of 200, lowest 0.804; seed 9: 198 of 200, see *Known issues*) | `make test TEST=target3_snr` |
+| S/N against the float matched filter, 200 pulses, widths 1 to 16, 1,024 trials | every pulse at 0.80 or more | target missed: pulse seeds 1 to 10 put 1,996 of 2,000 at 0.80 or more (lowest 0.778, mean 0.909 to 0.916 per seed, 1, 0, 1, 0, 0, 0, 0, 1, 0, 0 under 0.80); short streams on 64 trials put 250 of 280 at 0.80 or more (lowest 0.633); no storm started (see *Known issues*) | `make targets1`; the CI row `make test TEST=target3_snr` runs seed 7 alone and passes (200 of 200, lowest 0.808) |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,568 of 4,576), 98.8% branches (2,035 of 2,059), over 365 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
@@ -388,20 +389,30 @@ than 2^31 samples.
   carries `FILL`) and kept the watchdog filling past `DECIM x (W + 8)` while
   the cluster was open. Model and RTL agree, and the random cases now turn
   the watchdog off after their last spectrum.
-- The S/N margin is thin. With the requantization dither, pulse seeds 7 and 8
-  of the S/N script (`PYTHONPATH=dv/model python3 -m igz_model snr-target
-  --seed N`) put 200 of 200 pulses at 0.80 or more of the float matched
-  filter (lowest 0.804 each), but on seed 9 two pulses fall under it: width
-  12 at trial 119 (0.790) and width 13 at trial 176 (0.797). The loss budget
-  (`snr-budget`) puts requantization at the cost of 4-bit rounding and the
-  rest in the power-of-two boxcars and the young noise estimate near the
-  start of a stream, each at its inherent cost (*Verification*, section on
-  the S/N target).
+- The S/N target is missed. With the recommended plan at 1,024 trials
+  (`make targets1`), pulse seeds 1 to 10 put 1,996 of 2,000 pulses at 0.80
+  or more of the float matched filter. The four under it are seed 1, width 3
+  at trial 379 (0.788), seed 3, width 12 at trial 219 (0.778, the first
+  pulse of its stream), and seed 8, width 11 at trial 304 (0.797). Short
+  streams of 7 pulses on 64 trials (`snr-draws`, 20 streams each) put 123
+  of 140 at 0.80 or more with a deepest delay of 89 samples (lowest 0.633,
+  width 13 at trial 60, the first pulse of its stream) and 127 of 140 with
+  deepest delays of 30 to 89 samples and the first pulse 10 samples after
+  the search goes live (lowest 0.687, width 12 at trial 3). The losses lie
+  in the young noise estimate at the start of a stream and in the
+  power-of-two boxcars at widths 10 to 13 (*Verification*, section on the
+  S/N target). Meeting the target needs changes to the RTL's arithmetic,
+  which the model follows bit for bit. The CI row `target3_snr` runs seed 7,
+  where every pulse reaches 0.80, so it passes without deciding the target.
+  With the reset storm values (64 hits, 4 batches) bright wide pulses started
+  storms that dropped their hits, so the search plan now names 128 and 32,
+  with which no pulse of these runs started a storm.
 - With the search plan's long normalization baseline (1,024 spectra), a gain
-  step of two on every channel gave 8 to 10 false candidates on seeds 1 to 3
-  of the test build, all within 2,300 spectra of the step and most at width
-  16 (`PYTHONPATH=dv/model python3 -m igz_model weakness --run gain-step`).
-  An earlier run, whose script was not kept, had given 16 to 23. The plan
+  step of two on every channel gave 2 to 5 false candidates on seeds 1 to 3
+  of the test build, all within 2,200 spectra of the step and most at width
+  16 (`PYTHONPATH=dv/model python3 -m igz_model weakness --run gain-step`),
+  and one storm each. With the storm values at reset the same runs gave 8
+  to 11. The plan
   guidance tells the host to apply the plan again after a known gain change,
   which restarts the statistics.
 - The search plan turns zero-DM subtraction off, so broadband impulses
