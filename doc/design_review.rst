@@ -297,7 +297,7 @@ through it before it was built.
        trials.
      - medium
      - None in the hardware. The guidance states the trade against the
-       lowest trials, and the figure (102 to 110 false candidates on seeds 1
+       lowest trials, and the figure (100 to 107 false candidates on seeds 1
        to 3 with such impulses added, where an earlier run gave 97) is listed
        as a known weakness.
      - not covered by a test. The figure is measured by the model run

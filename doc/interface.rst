@@ -1150,9 +1150,9 @@ on seeds 1 to 3. Each figure names the run that measures it, as in
 * With zero-DM off, a broadband impulse between about 1.5 sigma per channel
   and the impulse threshold reaches the lowest trial as a width-1
   candidate. Adding impulses of 1.5, 2.0 and 2.5 sigma every 1,000 spectra
-  each to the RFI sky gave 102 to 110 false candidates over 50,000 spectra,
-  all at trial 0 (``weak-impulses``). Of these, 12 to 17 came from the 50
-  impulses of 1.5 sigma and 42 to 48 from the 50 of each higher amplitude.
+  each to the RFI sky gave 100 to 107 false candidates over 50,000 spectra,
+  all at trial 0 (``weak-impulses``). Of these, 13 to 16 came from the 50
+  impulses of 1.5 sigma and 39 to 48 from the 50 of each higher amplitude.
   An earlier run, whose script was not kept, had given 97. A site with such
   RFI should set ``ZERODM_EN`` and accept the loss at trials 0 to 3.
 * A gain step of two in every channel gives false candidates, mostly at

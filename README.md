@@ -418,7 +418,7 @@ than 2^31 samples.
 - The search plan turns zero-DM subtraction off, so broadband impulses
   between about 1.5 sigma per channel and the impulse threshold pass as
   candidates at trial 0. Impulses of 1.5, 2.0 and 2.5 sigma added every
-  1,000 spectra to the RFI sky gave 102 to 110 false candidates over 50,000
+  1,000 spectra to the RFI sky gave 100 to 107 false candidates over 50,000
   spectra on seeds 1 to 3 (same command, `--run weak-impulses`), where an
   earlier run, whose script was not kept, had given 97. A site with such RFI
   turns zero-DM on at the cost of trials 0 to 3.
