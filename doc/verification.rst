@@ -1576,6 +1576,14 @@ options:
   in the stream variant;
 * ``top_pkt_plan_limits``, ``top_pkt_coef_reset`` and ``top_pkt_rw_race``.
 
+The packet-rate bench (``tb_pkt_rate`` in ``dv/tests/targets``) sends valid
+frames in order, evenly spaced, with the plan of the in-step bench at
+``NDM`` 16 and ``DECIM`` 1, and expects every frame accepted with no
+``PKT_FULL`` drop and no fill. ``pkt_rate_bound`` sends 400 frames one every
+276 cycles at the full build and ``pkt_rate_bound_long`` 10,000 at that
+spacing, and ``pkt_rate_bound_test`` sends 400 one every 37 cycles at the
+test build (``tb_pkt_rate_test``). The last two are known issues.
+
 The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``, and ``prx_beams`` at four beams), which *Front end and
 normalization* describes in its section *Verification*, together with
