@@ -440,13 +440,12 @@ stray packet that finds none still counts as ``FE_LATE`` or ``FE_STRAY``.
 
 A slot is in use from the payload header of the packet written into it until
 the search has read its last channel. The search reads one channel per cycle
-while it is ready, except that at each SK block end it holds the next
-spectrum for ``H`` cycles, which is ``NCHAN + 14`` while the search's output
-is not stalled (``H = NCHAN + 16`` is a safe figure). The slots therefore
-never run out while at most eight packets are held, the sequence numbers,
-lost ones included, average no more than one per
-``NCHAN + 2 + H / (DECIM x 2^SK_LOG2M)`` cycles, and the sweeps keep up with
-that rate.
+while it is ready, but each SK block end holds it for about ``NCHAN``
+cycles, and the slot writes of arriving frames, which come first, delay its
+reads. The slots never run out while at most eight packets are held, the
+sequence numbers, lost ones included, average no more than one per
+``9 NCHAN / 8 + 2 NCHAN / (DECIM x 2^SK_LOG2M)`` cycles, and the sweeps keep
+up with that rate.
 
 Resynchronization. A candidate starts a run, and the run is extended by each
 following valid packet that continues its numbering and cleared by any other

@@ -1582,7 +1582,14 @@ frames in order, evenly spaced, with the plan of the in-step bench at
 ``PKT_FULL`` drop and no fill. ``pkt_rate_bound`` sends 400 frames one every
 276 cycles at the full build and ``pkt_rate_bound_long`` 10,000 at that
 spacing, and ``pkt_rate_bound_test`` sends 400 one every 37 cycles at the
-test build (``tb_pkt_rate_test``). The last two are known issues.
+test build (``tb_pkt_rate_test``). The last two are known issues: 276
+cycles lies under the rate of *Packet input*, which the first two rows
+showed to be stated too fast before it was corrected, and at the test build
+the sweeps do not keep up with 37 cycles. ``pkt_rate_spec``,
+``pkt_rate_spec_m256`` and ``pkt_rate_spec_decim8`` send 10,000 frames at
+that rate, rounded up, at the full build with ``DECIM`` 1 and ``SK_LOG2M``
+4 (320 cycles), ``DECIM`` 1 and ``SK_LOG2M`` 8 (290) and ``DECIM`` 8 and
+``SK_LOG2M`` 4 (292).
 
 The parser and the reorder window also have unit testbenches (``prx_parse``
 and ``prx_win``, and ``prx_beams`` at four beams), which *Front end and

@@ -10,7 +10,6 @@ module tb_pkt_rate
   localparam logic [1:0] RESP_OKAY = 2'd0;
 
   localparam int BEATS = (58 + NCHAN + 7) / 8;  // beats of one frame
-  localparam int HOLD = NCHAN + 16;  // cycles held at an SK block end, the safe figure
   localparam longint DRAIN = 20_000;  // cycles after the last frame before the counters are read
   localparam longint FIRST_COUNT = 48'h0000_1234_5000;
 
@@ -19,7 +18,7 @@ module tb_pkt_rate
   localparam int NDM = 16;
   localparam int DM0 = 0;
   localparam int COEF_STEP = 64;  // COEF of channel c is 64 c, unsigned 8.16
-  localparam int SK_LOG2M = 4;
+  int SK_LOG2M;
   localparam logic [31:0] SK_BOUNDS = 32'hFFFF_0000;  // SK_LO 0.0, SK_HI 15.9998
   localparam logic [31:0] SNR_PLAN = 32'h0604_7F00;  // threshold 127.0, warm-up 4, rate 6
   localparam logic [31:0] STORM_PLAN = 32'h00FF_FFFF;  // largest limits
@@ -203,9 +202,10 @@ module tb_pkt_rate
     if (!$value$plusargs("SK_EN=%d", sk_enable)) sk_enable = 1;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 400;
     if (!$value$plusargs("WATCH=%d", watch)) watch = 1;
+    if (!$value$plusargs("SK_LOG2M=%d", SK_LOG2M)) SK_LOG2M = 4;
 
     // The rate of the specification, rounded up to whole cycles
-    bound = NCHAN + 2 + (HOLD + (decim << SK_LOG2M) - 1) / (decim << SK_LOG2M);
+    bound = (9 * NCHAN + 7) / 8 + (2 * NCHAN + (decim << SK_LOG2M) - 1) / (decim << SK_LOG2M);
     if (!$value$plusargs("SPACING=%d", spacing)) spacing = bound;
 
     void'($urandom(seed));
