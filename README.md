@@ -268,17 +268,14 @@ of 18 to 21 levels with thousands of clock gates.
   repair counted on. After the flow's own repair, `syn/cts_hold.tcl` repeats
   hold repair with a buffer cap of 40% of the design instead of 20%.
 
-The hold uncertainty was 0.05 ns while the layouts of the tables below were
-run, so their hold figures are 0.2 ns higher than the present constraint
-gives (see *Known issues*).
+Every layout of the tables below was run and timed with these constraints.
 
 ## Measured results
 
 Every figure below was measured on the RTL of this README unless its row
 says otherwise. The S/N and RFI rows come from the model, which the
 bit-exact top-level cases tie to the RTL. The layout, synthesis and
-gate-level runs of the stream top were made on its final RTL, and those of
-the packet top after the last change to the packet window.
+gate-level runs of both tops were made on the RTL of this README.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -290,9 +287,9 @@ the packet top after the last change to the packet window.
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
 | line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,568 of 4,576), 98.8% branches (2,035 of 2,059), over 365 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
 | planted faults caught | 30, at most two waived | 54 rows: 45 caught, 9 proved equivalent, none waived; seven drawn rows left the table (line gone, or the fault does not build), and rows 1 and 39 were run again after the SK test went inline | `make mutants`, `make mutant-proofs` |
-| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream: setup +1.352 / +3.568 ns, hold +0.290 / +0.130 ns, 0 DRC, 0 unrouted, 234,525 cells, 17 macros, 53% utilization; packet: setup +1.330 / +3.496 ns, hold +0.287 / +0.115 ns, 0 DRC, 0 unrouted, 232,627 cells, 18 macros, 55% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the 0.25 ns uncertainty; stream: setup +0.980 / +3.396 ns, hold +0.275 / +0.024 ns, 0 DRC, 0 unrouted, 247,879 cells, 17 macros, 54% utilization; packet: setup +1.075 / +3.357 ns, hold +0.367 / +0.076 ns, 0 DRC, 0 unrouted, 256,519 cells, 18 macros, 56% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
-| hold buffers inserted in the layout build | none set by the requirements | with clock gates, a hold uncertainty of 0.05 ns and a repair margin of 0.25 ns: stream 15,053, packet 16,487; without clock gates, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
+| hold buffers inserted in the layout build | none set by the requirements | with clock gates, a hold uncertainty of 0.25 ns and a repair aim 0.2 ns past it: stream 25,338, packet 26,635; without clock gates, a hold uncertainty of 0.05 ns, on the RTL before the last unit splits of release 1.0: stream 33,975, packet 35,362 | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | full build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.111 ns to spare, 225,613 cells, 55,434 flops, 48 macros; packet 0.042 ns to spare, 226,736 cells, 53,922 flops, 49 macros | `make synth VARIANT=stream`, `make synth VARIANT=pkt` |
 | synthesized test build of either top from unknown values | every control output known out of reset, one top-level case passes | stream: 9 of 9 control outputs known from reset release, `latency_decim1` passes (360 spectra, 5 records, 5 triggers); packet: 9 of 9 known, `pkt_loss_decim1` passes (357 spectra, 2 records, 2 triggers) | `make gls VARIANT=stream`, `make gls VARIANT=pkt` |
 
@@ -343,9 +340,9 @@ bit-exact tiered cases.
 | RFI test, testt build, four-tier plan, 25 pulses per tier at ideal S/N 15 found | at least 95% | stream 98 of 100, packet (1% loss, 0.5% reordering) 98 of 100 | `make targetst` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make targetst` |
 | fullt build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.136 ns to spare, 286,741 cells, 63,401 flops, 56 macros; packet 0.271 ns to spare, 286,271 cells, 61,881 flops, 57 macros | `make synth TIERS=4 VARIANT=stream`, `make synth TIERS=4 VARIANT=pkt` |
-| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream: setup +1.435 / +3.617 ns, hold +0.370 / +0.155 ns, 0 DRC, 0 unrouted, 289,144 cells, 19 macros, 62% utilization; packet: setup +1.537 / +3.548 ns, hold +0.322 / +0.149 ns, 0 DRC, 0 unrouted, 302,406 cells, 20 macros, 64% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| layoutt build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the 0.25 ns uncertainty; stream: setup +0.832 / +3.346 ns, hold +0.233 / +0.020 ns, 0 DRC, 0 unrouted, 307,517 cells, 19 macros, 63% utilization; packet: setup +1.152 / +3.487 ns, hold +0.413 / +0.035 ns, 0 DRC, 0 unrouted, 316,036 cells, 20 macros, 65% utilization | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
-| hold buffers inserted in the layoutt build | none set by the requirements | stream 16,599, packet 17,778 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
+| hold buffers inserted in the layoutt build | none set by the requirements | stream 28,194, packet 29,966 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | synthesized testt build of the stream top from unknown values | every control output known out of reset, one tiered case passes | 9 of 9 control outputs known from reset release, `tier_pulse_each` passes (2,400 spectra, 4 records, 4 triggers) | `make gls TIERS=4` |
 | line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.0% / 93.7% (the whole figure is in the row of the single-beam table) | `make coverage` |
 | planted faults in the tiered code | each caught or proved equivalent | 10 rows drawn in the tier changes, 5 of them in control logic: 8 caught, 2 proved equivalent (two further rows left the table) | `make mutants`, `make mutant-proofs` |
