@@ -448,35 +448,25 @@ than 2^31 samples.
   from seed 105, stripped of its short and long spectra and of its counter
   reads, read `NORM_SPECTRA` one high after the clear. The counter reads that
   follow the settle reads give the margin in the drawn cases.
-- The layout figures in the tables were timed with a hold uncertainty of
-  0.05 ns. Against the present 0.25 ns every one of the six layouts misses
-  hold, by 0.045 to 0.085 ns at the fast corner in the layout and layoutt
-  builds and by 0.066 (packet, fast) and 0.139 ns (stream, slow) in the
-  layout4 builds.
-  They have not been run again under the present constraint. Two trial
-  layouts of the stream top under it, on the RTL at a1d76ad, met it: the
-  layout build with hold +0.350 / +0.030 ns (slow / fast) and the layout4
-  build with +0.456 / +0.082 ns, with setup +1.117 / +3.493 ns and
-  +0.652 / +3.317 ns, no router DRC and every net routed (`make pnr`,
-  `make pnr BEAMS=4`).
-- Hold repair inserts many buffers. With a hold uncertainty of 0.05 ns and
-  a repair margin of 0.25 ns it took 15,053 (stream) and 16,487 (packet) in
-  the layout build and 16,599 and 17,778 in the layoutt build (`make pnr`,
-  `make pnr TIERS=4`). Under the present constraint the trial layouts took
-  25,530 (layout) and 44,331 (layout4), all in the flow's own repairs,
-  because the second repair of `syn/cts_hold.tcl` found nothing left. The
-  kit has no flip-flop with an enable, so synthesis turns register enables
-  into clock gates (`sg13g2_lgcp_1`), which took the count down from about
-  34,000. The report of the paths before repair
+- Hold repair inserts many buffers: 25,338 (stream) and 26,635 (packet) in
+  the layout build and 28,194 and 29,966 in the layoutt build (`make pnr`,
+  `make pnr TIERS=4`), nearly all in the flow's own repair after the clock
+  tree, because the second repair of `syn/cts_hold.tcl` found at most one
+  buffer left to add. The kit has no flip-flop with an enable, so synthesis
+  turns register enables into clock gates (`sg13g2_lgcp_1`), which took the
+  count down from about 34,000 at the earlier hold uncertainty of 0.05 ns.
+  The report of the paths before repair
   (`build/pnr/<variant>/4_hold_before_repair.txt`) shows where the rest go.
-  At the fast corner 6,700 to 8,200 endpoints are register-to-register
-  stages with no logic between, and 2,900 to 3,600 are fed by the reset
-  port, which needs padding because the clock tree's delay differs by about
-  1 ns between the corners and one minimum input delay cannot match both.
-- The hold repair ends short of its aim. It aims 0.2 ns past the
-  constraint, and the trials ended 0.12 ns (layout4) and 0.17 ns (layout)
-  short of that at the fast corner, from the difference between the wires
-  it estimates and those extracted after routing.
+  Most are register-to-register stages with no logic between, and several
+  thousand are fed by the reset port, which needs padding because the clock
+  tree's delay differs by about 1 ns between the corners and one minimum
+  input delay cannot match both.
+- The hold repair ends short of its aim. It aims 0.2 ns past the 0.25 ns
+  uncertainty, and the six layouts ended 0.02 to 0.08 ns past it at the fast
+  corner, on SRAM input pins of the delay lines, the boxcar history and the
+  base RAM of the tiered build, because the extracted wires give less hold
+  slack than the repair's estimate. Every layout meets sign-off, with little
+  to spare at the fast corner.
 
 ### Four-beam build
 
