@@ -1,3 +1,4 @@
++incdir+dv/tests/targets
 dv/tb/igz_tb_spec_src.sv
 dv/tb/igz_tb_frame_src.sv
 dv/tb/igz_tb_axil_master.sv
