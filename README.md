@@ -316,9 +316,9 @@ requantization dither.
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
 | full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.339 ns to spare, 316,670 cells, 80,278 flops, 55 macros; packet 0.082 ns to spare, 338,455 cells, 87,257 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
-| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the earlier uncertainty of 0.05 ns; stream, second attempt: setup +0.388 / +3.177 ns, hold +0.061 / +0.099 ns, 0 DRC, 0 unrouted, 347,970 cells, 25 macros, 75% utilization (the first, with a hold repair margin of 0.2 ns, ended at -0.013 ns hold at the slow corner); packet: setup +1.221 / +3.514 ns, hold +0.281 / +0.134 ns, 0 DRC, 0 unrouted, 375,695 cells, 27 macros, 81% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the 0.25 ns uncertainty; stream: setup +0.540 / +3.281 ns, hold +0.399 / +0.035 ns, 0 DRC, 0 unrouted, 358,436 cells, 25 macros, 77% utilization; packet: setup +0.413 / +3.153 ns, hold +0.418 / +0.077 ns, 0 DRC, 0 unrouted, 388,546 cells, 27 macros, 83% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet not shown: its proof was still running after 88 of its 120 minutes, beside other jobs, when work stopped, so no verdict stands | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| hold buffers inserted in the layout4 build | none set by the requirements | stream 29,926, packet 31,562 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| hold buffers inserted in the layout4 build | none set by the requirements | stream 44,514 (of which the summary counts 44,311, leaving out 203 of a repair at floorplan), packet 48,237 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.2% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 | four-beam packet random draws, seeds 41 to 80 | every record, trigger and counter as the model gives them | 40 of 40 pass, and 40 of 40 stream draws of the same seeds | `make test VARIANT=pkt BEAMS=4 TEST=top_random SEED=n` |
@@ -508,17 +508,10 @@ than 2^31 samples.
   unseen. The stream draws of seeds 41 to 80 all passed.
 - Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
   on the model's hits, not on the records of a tie.
-- The layout4 builds are denser than the single-beam layouts (75% and 81%
-  utilization on the same die) and needed 29,926 (stream) and 31,562
-  (packet) hold buffers with a hold uncertainty of 0.05 ns. Timed with the
-  present 0.25 ns their hold slack is negative (stream -0.139 ns slow and
-  -0.101 ns fast, packet -0.066 ns fast), so both miss sign-off until they
-  are run again. The stream trial under the present constraint met it with
-  44,331 hold buffers and 77% utilization (see above). The equivalence
-  proof of the routed packet layout4 netlist on the final RTL has no
-  verdict: it was still running after 88 of its 120 minutes when work
-  stopped. An earlier packet layout4 netlist, of the first four-beam RTL,
-  was proved equivalent.
+- The layout4 builds are denser than the single-beam layouts (77% and 83%
+  utilization on the same die) and need 44,514 (stream) and 48,237 (packet)
+  hold buffers. Their fast-corner hold slack is +0.035 ns and +0.077 ns
+  beyond the 0.25 ns uncertainty (`make pnr BEAMS=4`).
 
 ### Tiered build
 
