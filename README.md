@@ -237,10 +237,10 @@ minutes on an idle 8-core machine from timed samples, made before the
 tiered rows were added. A whole run of `.ci/run` on a clean clone of the
 tree before the tiered search, with an empty HOME, passed in 26 minutes on
 an idle 8-core machine (250 Verilator rows). A whole run on a clean clone of
-this tree with an empty HOME passed in 46 minutes (2,765 s) on an 8-core
-machine that was also running a layout and an equivalence proof. Its longest
-step was `make coverage` (2,765 s, 365 rows), then formal (1,356 s) and the
-tiered list under the simulator (849 s), and `build/` peaked at 1.2 GB. Each
+this tree with an empty HOME passed in 46 minutes on an 8-core machine
+that was also running an equivalence proof. Its longest step was `make
+coverage` (2,664 s, 380 rows), then formal (1,012 s) and the tiered list
+under the simulator (597 s), and `build/` peaked at 1.2 GB. Each
 step removes its large intermediates once its results are taken, and the
 run prints the peak disk use of `build/`. The tools behind
 these targets, their versions and commands are in `tools/`
@@ -285,7 +285,7 @@ gate-level runs of both tops were made on the RTL of this README.
 | S/N against the float matched filter, 200 pulses, widths 1 to 16, 1,024 trials | every pulse at 0.80 or more | target missed: pulse seeds 1 to 10 put 1,996 of 2,000 at 0.80 or more (lowest 0.778, mean 0.909 to 0.916 per seed, 1, 0, 1, 0, 0, 0, 0, 1, 0, 0 under 0.80); short streams on 64 trials put 250 of 280 at 0.80 or more (lowest 0.633); no storm started (see *Known issues*) | `make targets1`; the CI row `make test TEST=target3_snr` runs seed 7 alone and passes (200 of 200, lowest 0.808) |
 | RFI test, reduced build, pulses at ideal S/N 15 found | at least 95% | stream 100 of 100; packet (1% loss, 0.5% reordering) 100 of 100 | `make test TEST=target4_rfi` |
 | RFI test, false candidates over 50,000 spectra at threshold 8 | at most 2 | stream 0, packet 0 | `make test TEST=target4_rfi` |
-| line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,568 of 4,576), 98.8% branches (2,035 of 2,059), over 365 runs; the top-level rows alone, one beam: stream 94.6% / 91.5%, packet 95.1% / 92.1% | `make coverage` |
+| line and branch coverage of the RTL, both variants at one and four beams and at four tiers | 90% each | 99.8% lines (4,534 of 4,542), 98.8% branches (2,011 of 2,035), over 380 runs; the top-level rows alone, one beam: stream 94.5% / 91.4%, packet 95.0% / 92.0% | `make coverage` |
 | planted faults caught | 30, at most two waived | 54 rows: 45 caught, 9 proved equivalent, none waived; seven drawn rows left the table (line gone, or the fault does not build), and rows 1 and 39 were run again after the SK test went inline | `make mutants`, `make mutant-proofs` |
 | layout build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the 0.25 ns uncertainty; stream: setup +0.980 / +3.396 ns, hold +0.275 / +0.024 ns, 0 DRC, 0 unrouted, 247,879 cells, 17 macros, 54% utilization; packet: setup +1.075 / +3.357 ns, hold +0.367 / +0.076 ns, 0 DRC, 0 unrouted, 256,519 cells, 18 macros, 56% utilization | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
 | routed netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr VARIANT=stream`, `make pnr VARIANT=pkt` |
@@ -309,7 +309,7 @@ requantization dither.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 74 top-level rows pass under Verilator in `make coverage`, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
+| four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 80 top-level rows pass under Verilator in `make coverage`, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
 | engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
 | spectra lost in that run, per beam | 0 | 0 in every beam | `make test BEAMS=4 TEST=target4_occupancy` |
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
@@ -319,7 +319,7 @@ requantization dither.
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the 0.25 ns uncertainty; stream: setup +0.540 / +3.281 ns, hold +0.399 / +0.035 ns, 0 DRC, 0 unrouted, 358,436 cells, 25 macros, 77% utilization; packet: setup +0.413 / +3.153 ns, hold +0.418 / +0.077 ns, 0 DRC, 0 unrouted, 388,546 cells, 27 macros, 83% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet not shown: its proof was still running after 88 of its 120 minutes, beside other jobs, when work stopped, so no verdict stands | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | hold buffers inserted in the layout4 build | none set by the requirements | stream 44,514 (of which the summary counts 44,311, leaving out 203 of a repair at floorplan), packet 48,237 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.9% lines / 92.1% branches, packet 96.2% / 92.6% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
+| line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.8% lines / 92.0% branches, packet 96.2% / 92.5% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 | four-beam packet random draws, seeds 41 to 80 | every record, trigger and counter as the model gives them | 40 of 40 pass, and 40 of 40 stream draws of the same seeds | `make test VARIANT=pkt BEAMS=4 TEST=top_random SEED=n` |
 
@@ -344,7 +344,7 @@ bit-exact tiered cases.
 | routed layoutt netlist equal to the RTL | proved | equivalent for both variants (proof starts from two cycles of reset) | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | hold buffers inserted in the layoutt build | none set by the requirements | stream 28,194, packet 29,966 | `make pnr TIERS=4 VARIANT=stream`, `make pnr TIERS=4 VARIANT=pkt` |
 | synthesized testt build of the stream top from unknown values | every control output known out of reset, one tiered case passes | 9 of 9 control outputs known from reset release, `tier_pulse_each` passes (2,400 spectra, 4 records, 4 triggers) | `make gls TIERS=4` |
-| line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.0% / 93.7% (the whole figure is in the row of the single-beam table) | `make coverage` |
+| line and branch coverage, tiered top-level rows of both variants | 90% each | stream 97.3% lines / 94.0% branches, packet 97.0% / 93.6% (the whole figure is in the row of the single-beam table) | `make coverage` |
 | planted faults in the tiered code | each caught or proved equivalent | 10 rows drawn in the tier changes, 5 of them in control logic: 8 caught, 2 proved equivalent (two further rows left the table) | `make mutants`, `make mutant-proofs` |
 | delay-line pointer safety with regions of unequal size | proved | the `dbuft` job passes | `make formal` |
 | released records never go backward across tiers, at small sizes | proved | bounded: passes at depth 29 (`clus_tiers`) and at depth 35 (`clus_tiers_long`), which reach releases of two-tier plans only (see *Known issues*) | `make formal`, `make formal-long` |
@@ -432,8 +432,8 @@ than 2^31 samples.
 - The reorder-window proof at window 4 took 6.3 minutes of processor time
   with the restart reach.
 - CI should take about half an hour. A whole run of `.ci/run` on this tree
-  took 46 minutes on an 8-core machine that was also running a layout and
-  an equivalence proof, and it has not been timed on an idle machine since
+  took 46 minutes on an 8-core machine that was also running an
+  equivalence proof, and it has not been timed on an idle machine since
   the tiered rows were added. Line and branch coverage under Verilator,
   which builds and runs every bench and every top-level row of the three
   lists, takes the whole run on its own.
