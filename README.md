@@ -312,6 +312,7 @@ requantization dither.
 | four-beam top-level tests, both variants, test4 build | every record, trigger and counter as the model gives them | 80 top-level rows pass under Verilator in `make coverage`, no listed known issue among them | `make test VARIANT=stream,pkt BEAMS=4` |
 | engine occupancy, full4 build, 300 spectra per beam at 6,144 cycles, four beams interleaved | at most 70% | 67.80% | `make test BEAMS=4 TEST=target4_occupancy` |
 | spectra lost in that run, per beam | 0 | 0 in every beam | `make test BEAMS=4 TEST=target4_occupancy` |
+| spectra lost with four beams in step at the fastest allowed rate, SK blocks of 16 | 0 | 0 in every beam at DECIM 8, 4 and 1 on full4 and at DECIM 8 on test4, with `SK_EN` set and clear | `make test BEAMS=4 TEST=fb_sk_in_step,fb_sk_in_step_off,fb_sk_in_step_decim4,fb_sk_in_step_decim1,fb_sk_in_step_test4` |
 | trigger latency of every beam | within W + 8 periods of its beam | every trigger of every four-beam case within its bound | `make test VARIANT=stream,pkt BEAMS=4` |
 | S/N against the float matched filter, 200 pulses in every beam of full4 | every pulse at 0.80 or more | pulse seed 7, target missed: 798 of 800 at 0.80 or more; beam 0 200 of 200 (lowest 0.804), beam 1 199 (lowest 0.782), beam 2 200 (lowest 0.808), beam 3 199 (lowest 0.797), mean 0.905 to 0.908 (see *Known issues*) | `make targets4` |
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
