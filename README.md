@@ -318,8 +318,8 @@ requantization dither.
 | RFI test, every beam of test4 carrying pulses and RFI, both variants | at least 95% found, at most 2 false | seed 11: 100 of 100 found in every beam, 0 false, stream and packet | `make targets4` |
 | full4 build, slow corner, 10.4 ns | no negative slack | met by the synthesis estimate of the layout: stream 0.339 ns to spare, 316,670 cells, 80,278 flops, 55 macros; packet 0.082 ns to spare, 338,455 cells, 87,257 flops, 57 macros | `make synth BEAMS=4 VARIANT=stream`, `make synth BEAMS=4 VARIANT=pkt` |
 | layout4 build routed at 10.4 ns, slow and fast corners | no negative slack, no router DRC, every net routed | hold timed with the 0.25 ns uncertainty; stream: setup +0.540 / +3.281 ns, hold +0.399 / +0.035 ns, 0 DRC, 0 unrouted, 358,436 cells, 25 macros, 77% utilization; packet: setup +0.413 / +3.153 ns, hold +0.418 / +0.077 ns, 0 DRC, 0 unrouted, 388,546 cells, 27 macros, 83% utilization | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset); packet not shown: its proof was still running after 88 of its 120 minutes, beside other jobs, when work stopped, so no verdict stands | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
-| hold buffers inserted in the layout4 build | none set by the requirements | stream 44,514 (of which the summary counts 44,311, leaving out 203 of a repair at floorplan), packet 48,237 | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| routed layout4 netlist equal to the RTL | proved | stream equivalent (proof starts from two cycles of reset, 708 s); packet missed: the proof reached its budget of 7,200 s with no verdict (exit 2), so `make pnr BEAMS=4 VARIANT=pkt` fails (see *Known issues*) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
+| hold buffers inserted in the layout4 build | none set by the requirements | stream 44,514 (of which the summary counts 44,311, leaving out 203 of a repair at floorplan), packet 48,480 (the summary counts 48,237, leaving out 243 of a repair at placement) | `make pnr BEAMS=4 VARIANT=stream`, `make pnr BEAMS=4 VARIANT=pkt` |
 | line and branch coverage, four-beam top-level rows of both variants | 90% each | stream 95.8% lines / 92.0% branches, packet 96.2% / 92.5% (the whole figure, with every bench, is in the row of the single-beam table) | `make coverage` |
 | synthesized test4 build of the stream top from unknown values | every control output known out of reset, one four-beam case passes | 12 of 12 control outputs (four `o_trig` bits) known from reset release, `fb_interleave_fixed` passes (1,320 spectra, 8 records, 8 triggers) | `make gls BEAMS=4` |
 | four-beam packet random draws, seeds 41 to 80 | every record, trigger and counter as the model gives them | 40 of 40 pass, and 40 of 40 stream draws of the same seeds | `make test VARIANT=pkt BEAMS=4 TEST=top_random SEED=n` |
@@ -464,8 +464,8 @@ than 2^31 samples.
   input delay cannot match both.
 - The hold repair ends short of its aim. It aims 0.2 ns past the 0.25 ns
   uncertainty, and the six layouts ended 0.02 to 0.08 ns past it at the fast
-  corner, on SRAM input pins of the delay lines, the boxcar history and the
-  base RAM of the tiered build, because the extracted wires give less hold
+  corner, mostly on SRAM input pins of the delay lines, the boxcar history,
+  the candidate FIFOs and the base RAM of the tiered build, because the extracted wires give less hold
   slack than the repair's estimate. Every layout meets sign-off, with little
   to spare at the fast corner.
 
@@ -513,6 +513,17 @@ than 2^31 samples.
   utilization on the same die) and need 44,514 (stream) and 48,237 (packet)
   hold buffers. Their fast-corner hold slack is +0.035 ns and +0.077 ns
   beyond the 0.25 ns uncertainty (`make pnr BEAMS=4`).
+- The equivalence proof of the routed packet layout4 netlist has no
+  verdict, so `make pnr BEAMS=4 VARIANT=pkt` fails. On this RTL it reached
+  its budget of 7,200 s and exited 2, after the machine ran short of memory
+  during the run and the checker restarted without its stage-by-stage hints.
+  At the budget 12,095 registers had no partner, most of them in the four
+  packet reorder windows, the event counters and the S/N lanes, and the
+  checker named 116 points that differ under its guessed pairing, which is
+  not a proven difference. The previous RTL's proof also ended without a
+  verdict, and the first four-beam RTL's was proved equivalent. The stream
+  layout4 netlist of this RTL is proved equivalent in 708 s. A proof on an
+  idle machine, or of the packet front end on its own, has not been tried.
 
 ### Tiered build
 
