@@ -210,7 +210,7 @@ its scapy.
 | `make targets1` | the model's S/N measurement on pulse seeds 1 to 10 and on the short streams of `dv/tests/cases/snr/draws.json` (outside CI, about 12 minutes at `JOBS=3`) |
 | `make targets4`, `make targetst` | the S/N and RFI measurements of the model on every beam of the four-beam builds and on every tier of the tiered builds (outside CI) |
 | `make synth VARIANT=...` | synthesis of the full build with the SG13G2 SRAM macros; fails when the worst setup slack of the synthesis estimate is negative or cannot be read |
-| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 10 to 63 minutes each, see *Measured results*); fails on a router DRC violation, an unrouted net, or negative setup or hold slack at either corner |
+| `make pnr VARIANT=...` | synthesis, place and route and equivalence of the layout build (outside CI, 13 to 32 minutes each, and longer where an equivalence proof runs to its budget, see *Measured results*); fails on a router DRC violation, an unrouted net, or negative setup or hold slack at either corner |
 | `make gls VARIANT=...` | the synthesized test build from unknown values: reset check and one top-level case; `BEAMS=4` takes the test4 build of the stream top and `TIERS=4` its testt build |
 
 Tests are listed in `dv/tests/tests.txt` with the variants they run in, and
@@ -297,9 +297,10 @@ The synthesis figure of the full build is an estimate before placement. With
 ideal clocks and wires by fan-out alone, before the estimate buffers the nets
 of fan-out 64 that synthesis leaves to the layout, the same runs report a
 worst slack of -5.75 ns (stream) and -7.25 ns (packet) on an earlier RTL.
-The full build has not been placed. The six layouts took 20 to 63 minutes
-each, equivalence proof included, run two to four side by side with
-`JOBS=2` and `JOBS=3` beside a CI run. KLayout DRC and LVS and power
+The full build has not been placed. The six layouts took 13 to 32 minutes
+each, equivalence proof included, except the packet layout4 build, whose
+proof ran to its budget (142 minutes in all). They ran two to four side by
+side with `JOBS=2`, beside synthesis, regression and CI runs. KLayout DRC and LVS and power
 analysis have not been run.
 
 ### Four-beam build
