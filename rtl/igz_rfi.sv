@@ -260,9 +260,7 @@ module igz_rfi
   // switch waits for every beam, because the test reads the active plan. The
   // hold reads the offered beam and epoch, so it applies only to a sample on offer.
   assign end_ahead = mean_busy && may_end_r;
-  assign beam_held = test_pending_r[beam_index(
-      i_samp.beam
-  )] || (end_ahead && (pend_beam == in_beam));
+  assign beam_held = test_pending_r[in_beam] || (end_ahead && (pend_beam == in_beam));
   assign switch_held = plan_switch && ((|test_pending_r) || end_ahead);
   assign start_allowed = !i_samp_valid || !(beam_held || switch_held);
 
