@@ -1135,8 +1135,8 @@ statistics of the site and are computed by the host.
      - 128, 32
      - At 1,024 trials a pulse of the S/N target gives at most 106 hits in
        a batch, and on 64 trials with a deepest delay of 30 samples more
-       than 128 for at most 5 batches in a row, so no pulse starts a storm,
-       as bright wide pulses do at the reset values.
+       than 128 for a few batches in a row, far fewer than 32, so no pulse
+       starts a storm, as bright wide pulses do at the reset values.
 
 A ``PLAN_SNR`` write that leaves bits 27:24 at zero makes the next APPLY
 fail with ``RATE``. ``SNR_RATE`` 6 gives a settled weight of 1/64.

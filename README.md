@@ -511,7 +511,7 @@ than 2^31 samples.
 - Which trial wins an S/N tie between neighbouring trials (FB-4) was checked
   on the model's hits, not on the records of a tie.
 - The layout4 builds are denser than the single-beam layouts (77% and 83%
-  utilization on the same die) and need 44,514 (stream) and 48,237 (packet)
+  utilization on the same die) and need 44,514 (stream) and 48,480 (packet)
   hold buffers. Their fast-corner hold slack is +0.035 ns and +0.077 ns
   beyond the 0.25 ns uncertainty (`make pnr BEAMS=4`).
 - The equivalence proof of the routed packet layout4 netlist has no
