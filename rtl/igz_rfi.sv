@@ -203,11 +203,7 @@ module igz_rfi
   // each beam starts a new SK block at its own first spectrum of that epoch.
   assign in_beam = beam_index(i_samp.beam);
   assign plan_switch = !plan_seen_r || (i_samp.epoch != epoch_r);
-  assign beam_switch = !beam_seen_r[beam_index(
-      i_samp.beam
-  )] || (i_samp.epoch != beam_epoch_r[beam_index(
-      i_samp.beam
-  )]);
+  assign beam_switch = !beam_seen_r[in_beam] || (i_samp.epoch != beam_epoch_r[in_beam]);
   assign new_block = beam_switch || i_samp.restart;
 
   always_ff @(posedge i_clk) begin
@@ -284,11 +280,8 @@ module igz_rfi
   end
 
   // Exclusion of the whole spectrum is fixed at its first sample
-  assign excluded_first = (plan_switch ? i_mask : mask_r) | (new_block ? '0 : sk_flags[beam_index(
-      i_samp.beam
-  )]) | dead_prev_r[beam_index(
-      i_samp.beam
-  )] | {NCHAN{i_samp.fill}};
+  assign excluded_first = (plan_switch ? i_mask : mask_r) | (new_block ? '0 : sk_flags[in_beam]) |
+      dead_prev_r[in_beam] | {NCHAN{i_samp.fill}};
   assign excluded_now = in_first ? excluded_first[0] : excluded_vec_r[0];
 
   always_ff @(posedge i_clk) begin
